@@ -1,0 +1,2 @@
+-F ../akm_fabric.f
+-GScheme=0

@@ -1,0 +1,47 @@
+module akm_central_module
+  import akm_pkg::*;
+#(
+    parameter int Modules = 8,
+    parameter int CentralIndex = 0,
+    parameter int Scheme = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    akm_sched_if.cm     sched   [Modules],
+    akm_link_if.rx      link_in [Modules],
+    akm_link_if.tx      link_out[Modules],
+    akm_ctrl_if.unit    control,
+    akm_event_if.source events,
+    akm_reg_if.slave    regs
+);
+
+  akm_xbar_cfg_if #(.Outputs(Modules)) xbar_cfg ();
+
+  akm_central_arbiter #(
+      .Modules     (Modules),
+      .CentralIndex(CentralIndex),
+      .Scheme      (Scheme),
+      .Location    (EventLocationWidth'(CentralIndex))
+  ) u_central_arbiter (
+      .clk    (clk),
+      .rst    (rst),
+      .sched  (sched),
+      .xbar   (xbar_cfg),
+      .control(control),
+      .events (events),
+      .regs   (regs)
+  );
+
+  akm_crossbar #(
+      .Modules     (Modules),
+      .CentralIndex(CentralIndex)
+  ) u_crossbar (
+      .clk     (clk),
+      .rst     (rst),
+      .cfg     (xbar_cfg),
+      .link_in (link_in),
+      .link_out(link_out)
+  );
+
+endmodule

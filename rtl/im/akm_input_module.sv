@@ -1,0 +1,175 @@
+module akm_input_module
+  import akm_pkg::*;
+#(
+    parameter int Modules = 8,
+    parameter int Ports = 8,
+    parameter int Links = 8,
+    parameter int ModuleIndex = 0,
+    parameter int Scheme = 0,
+    localparam int Queues = Modules * Ports
+) (
+    input logic clk,
+    input logic rst,
+
+    input  logic [Ports-1:0]                s_axis_tvalid,
+    output logic [Ports-1:0]                s_axis_tready,
+    input  logic [Ports-1:0][BeatWidth-1:0] s_axis_tdata,
+    input  logic [Ports-1:0]                s_axis_tlast,
+
+    akm_link_if.tx      link   [Links],
+    akm_sched_if.im     sched  [Links],
+    akm_notice_if.im    notices[Modules],
+    akm_credit_if.im    credits[Modules*Ports],
+    akm_ctrl_if.unit    control,
+    akm_event_if.source events,
+    output logic        event_overflow,
+    akm_reg_if.slave    regs
+);
+
+  localparam int BufferRowWidth = $clog2(ImCellCapacity / 2);
+  localparam int EventSources = Ports + 2;
+  localparam int RegSlaves = Ports + 3;
+  localparam int VoqLocation = ModuleIndex * MaxPorts;
+
+  akm_buf_wr_if #(
+      .QueueWidth(VoqWidth),
+      .TagWidth  (1)
+  ) write_port[Ports] ();
+
+  akm_buf_rd_if #(
+      .QueueWidth(VoqWidth),
+      .TagWidth  (1)
+  ) read_port[Links] ();
+
+  akm_admit_if #(.Queues(Queues)) admit_port[Ports] ();
+  akm_buf_status_if #(.RowWidth(BufferRowWidth)) buffer_status ();
+  akm_match_if #(
+      .Queues(Queues),
+      .Links (Links)
+  ) match ();
+  akm_event_if unit_events[EventSources] ();
+  akm_reg_if unit_regs[RegSlaves] ();
+
+  // ingress ports
+  for (genvar port = 0; port < Ports; port++) begin : g_ingress
+    akm_ingress_port #(
+        .Modules    (Modules),
+        .Ports      (Ports),
+        .ModuleIndex(ModuleIndex),
+        .PortIndex  (port),
+        .Location   (EventLocationWidth'(ModuleIndex * Ports + port))
+    ) u_ingress_port (
+        .clk          (clk),
+        .rst          (rst),
+        .s_axis_tvalid(s_axis_tvalid[port]),
+        .s_axis_tready(s_axis_tready[port]),
+        .s_axis_tdata (s_axis_tdata[port]),
+        .s_axis_tlast (s_axis_tlast[port]),
+        .buffer_write (write_port[port]),
+        .admit        (admit_port[port]),
+        .events       (unit_events[port]),
+        .regs         (unit_regs[port])
+    );
+  end
+
+  akm_voq_manager #(
+      .Modules    (Modules),
+      .Ports      (Ports),
+      .Links      (Links),
+      .ModuleIndex(ModuleIndex),
+      .Scheme     (Scheme),
+      .Location   (EventLocationWidth'(VoqLocation))
+  ) u_voq_manager (
+      .clk          (clk),
+      .rst          (rst),
+      .admit        (admit_port),
+      .buffer_status(buffer_status),
+      .match        (match),
+      .sched        (sched),
+      .dispatch     (read_port),
+      .notices      (notices),
+      .credits      (credits),
+      .control      (control),
+      .events       (unit_events[Ports]),
+      .regs         (unit_regs[Ports])
+  );
+
+  akm_dispatch_matcher #(
+      .Modules    (Modules),
+      .Ports      (Ports),
+      .Links      (Links),
+      .ModuleIndex(ModuleIndex),
+      .Scheme     (Scheme)
+  ) u_dispatch_matcher (
+      .clk    (clk),
+      .rst    (rst),
+      .match  (match),
+      .control(control),
+      .regs   (unit_regs[Ports+1])
+  );
+
+  akm_cell_buffer #(
+      .Writers          (Ports),
+      .Readers          (Links),
+      .Queues           (Queues),
+      .Capacity         (ImCellCapacity),
+      .TagWidth         (1),
+      .OutputMode       (1'b0),
+      .WriterPhaseOffset(0),
+      .ReaderPhaseOffset(0),
+      .Location         (EventLocationWidth'(ModuleIndex)),
+      .IndSpace         (IndImBuffer),
+      .IndInstance      (ModuleIndex)
+  ) u_cell_buffer (
+      .clk       (clk),
+      .rst       (rst),
+      .write_port(write_port),
+      .read_port (read_port),
+      .status    (buffer_status),
+      .events    (unit_events[Ports+1]),
+      .regs      (unit_regs[Ports+2])
+  );
+
+  // link registers
+  for (genvar link_index = 0; link_index < Links; link_index++) begin : g_link
+    link_side_t side_next;
+
+    always_comb begin
+      side_next        = '0;
+      side_next.valid  = read_port[link_index].valid;
+      side_next.first  = read_port[link_index].first;
+      side_next.source = ModuleWidth'(ModuleIndex);
+      side_next.poison = read_port[link_index].bad;
+      side_next.parity = link_side_parity(side_next);
+      if (!read_port[link_index].valid) side_next = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        link[link_index].side <= '0;
+        link[link_index].data <= '0;
+      end else begin
+        link[link_index].side <= side_next;
+        link[link_index].data <= read_port[link_index].valid ? read_port[link_index].data : '0;
+      end
+    end
+  end
+
+  akm_event_merge #(
+      .Sources(EventSources)
+  ) u_event_merge (
+      .clk     (clk),
+      .rst     (rst),
+      .sources (unit_events),
+      .merged  (events),
+      .overflow(event_overflow)
+  );
+
+  akm_reg_fanout #(
+      .Slaves(RegSlaves)
+  ) u_reg_fanout (
+      .upstream  (regs),
+      .downstream(unit_regs)
+  );
+
+endmodule

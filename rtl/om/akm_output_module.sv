@@ -1,0 +1,147 @@
+module akm_output_module
+  import akm_pkg::*;
+#(
+    parameter int Modules = 8,
+    parameter int Ports = 8,
+    parameter int Links = 8,
+    parameter int ModuleIndex = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    output logic [Ports-1:0]                m_axis_tvalid,
+    input  logic [Ports-1:0]                m_axis_tready,
+    output logic [Ports-1:0][BeatWidth-1:0] m_axis_tdata,
+    output logic [Ports-1:0]                m_axis_tlast,
+    output logic [Ports-1:0]                m_axis_tuser,
+
+    akm_link_if.rx      link   [Links],
+    akm_notice_if.om    notices[Modules],
+    akm_credit_if.om    credits[Ports],
+    akm_ctrl_if.unit    control,
+    akm_event_if.source events,
+    output logic        event_overflow,
+    akm_reg_if.slave    regs
+);
+
+  localparam int Capacity = OmCellsPerPair * Modules * Ports;
+  localparam int QueueWidth = (Ports > 1) ? $clog2(Ports) : 1;
+  localparam int BufferRowWidth = $clog2(Capacity / 2);
+  localparam int EventSources = Links + Ports + 1;
+  localparam int RegSlaves = Ports + 1;
+
+  akm_buf_wr_if #(
+      .QueueWidth(QueueWidth),
+      .TagWidth  (ModuleWidth)
+  ) write_port[Links] ();
+
+  akm_buf_rd_if #(
+      .QueueWidth(QueueWidth),
+      .TagWidth  (ModuleWidth)
+  ) read_port[Ports] ();
+
+  akm_buf_status_if #(.RowWidth(BufferRowWidth)) buffer_status ();
+  akm_credit_event_if freed[Ports] ();
+  akm_credit_event_if lost[Links] ();
+  akm_event_if unit_events[EventSources] ();
+  akm_reg_if unit_regs[RegSlaves] ();
+
+  // link receivers
+  for (genvar link_index = 0; link_index < Links; link_index++) begin : g_receiver
+    akm_link_receiver #(
+        .Modules    (Modules),
+        .Links      (Links),
+        .ModuleIndex(ModuleIndex),
+        .LinkIndex  (link_index),
+        .Location   (EventLocationWidth'(link_index * MaxModules + ModuleIndex))
+    ) u_link_receiver (
+        .clk         (clk),
+        .rst         (rst),
+        .link        (link[link_index]),
+        .notices     (notices),
+        .buffer_write(write_port[link_index]),
+        .lost        (lost[link_index]),
+        .events      (unit_events[link_index])
+    );
+  end
+
+  akm_cell_buffer #(
+      .Writers          (Links),
+      .Readers          (Ports),
+      .Queues           (Ports),
+      .Capacity         (Capacity),
+      .TagWidth         (ModuleWidth),
+      .OutputMode       (1'b1),
+      .WriterPhaseOffset(ImToOmLatency),
+      .ReaderPhaseOffset(0),
+      .Location         (EventLocationWidth'(ModuleIndex)),
+      .IndSpace         (IndOmBuffer),
+      .IndInstance      (ModuleIndex)
+  ) u_cell_buffer (
+      .clk       (clk),
+      .rst       (rst),
+      .write_port(write_port),
+      .read_port (read_port),
+      .status    (buffer_status),
+      .events    (unit_events[Links]),
+      .regs      (unit_regs[Ports])
+  );
+
+  // egress ports
+  for (genvar port = 0; port < Ports; port++) begin : g_egress
+    akm_egress_port #(
+        .Modules    (Modules),
+        .Ports      (Ports),
+        .ModuleIndex(ModuleIndex),
+        .PortIndex  (port),
+        .Location   (EventLocationWidth'(ModuleIndex * Ports + port))
+    ) u_egress_port (
+        .clk          (clk),
+        .rst          (rst),
+        .m_axis_tvalid(m_axis_tvalid[port]),
+        .m_axis_tready(m_axis_tready[port]),
+        .m_axis_tdata (m_axis_tdata[port]),
+        .m_axis_tlast (m_axis_tlast[port]),
+        .m_axis_tuser (m_axis_tuser[port]),
+        .buffer_read  (read_port[port]),
+        .freed        (freed[port]),
+        .events       (unit_events[Links+1+port]),
+        .regs         (unit_regs[port])
+    );
+  end
+
+  akm_credit_return #(
+      .Modules    (Modules),
+      .Ports      (Ports),
+      .Links      (Links),
+      .ModuleIndex(ModuleIndex)
+  ) u_credit_return (
+      .clk   (clk),
+      .rst   (rst),
+      .freed (freed),
+      .lost  (lost),
+      .credit(credits)
+  );
+
+  akm_event_merge #(
+      .Sources(EventSources)
+  ) u_event_merge (
+      .clk     (clk),
+      .rst     (rst),
+      .sources (unit_events),
+      .merged  (events),
+      .overflow(event_overflow)
+  );
+
+  akm_reg_fanout #(
+      .Slaves(RegSlaves)
+  ) u_reg_fanout (
+      .upstream  (regs),
+      .downstream(unit_regs)
+  );
+
+  // the free space of the output buffer is covered by credits
+  logic unused_status;
+  assign unused_status = ^{buffer_status.free_rows_min, control.ctrl};
+
+endmodule
