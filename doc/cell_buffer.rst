@@ -1,0 +1,461 @@
+Cell buffer
+===========
+
+``akm_cell_buffer`` stores whole cells for up to 8 writers and 8 readers in
+16 single-port banks of 288-bit words. The same module is placed in every IM
+(writers are ingress ports, readers are links) and every OM (writers are CM
+links, readers are egress ports). Beat ``b`` of a cell lies in bank
+``2*b + lane``, and a cell occupies one row of one lane, so a cell id is
+``{lane, row}`` and each lane holds ``Capacity/2`` rows. The write of a beat,
+its SECDED encoding and the enqueue of the cell happen in the cycle the beat is
+presented. A read takes one cycle in the bank and one in the SECDED decoder
+(``BufReadLatency`` is 2).
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``Writers``
+     - 8
+     - Write ports, at most 8.
+   * - ``Readers``
+     - 8
+     - Read ports, at most 8.
+   * - ``Queues``
+     - 64
+     - Linked-list queues. A ``queue`` value of ``Queues`` or more is
+       outside the buffer (see Protocol errors).
+   * - ``Capacity``
+     - 512
+     - Cells, even. Rows per lane are ``Capacity/2``, at most 256.
+   * - ``TagWidth``
+     - 1
+     - Width of the per-cell tag stored with the cell.
+   * - ``OutputMode``
+     - 0
+     - 0 for the IM (writers reserve rows), 1 for the OM (the reader skips).
+   * - ``WriterPhaseOffset``
+     - 0
+     - Writer ``w`` has phase ``(w + WriterPhaseOffset) mod 8``.
+   * - ``ReaderPhaseOffset``
+     - 0
+     - Reader ``r`` has phase ``(r + ReaderPhaseOffset) mod 8``.
+   * - ``Location``
+     - 0
+     - Location field of every event.
+   * - ``IndSpace``
+     - 3
+     - Indirect space of the counters.
+   * - ``IndInstance``
+     - 0
+     - Instance number within that space.
+
+The IM uses both offsets 0. The OM uses ``WriterPhaseOffset = 5``
+(``ImToOmLatency``) and ``ReaderPhaseOffset = 0``. Writers share no phase, and
+neither do readers. The writer and the reader with the same phase are paired.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - use
+   * - ``clk``
+     - input
+     - Core clock.
+   * - ``rst``
+     - input
+     - Synchronous reset, active high.
+   * - ``write_port[Writers]``
+     - ``akm_buf_wr_if.buffer``
+     - One per writer, parameters ``QueueWidth`` and ``TagWidth`` as the
+       buffer's.
+   * - ``read_port[Readers]``
+     - ``akm_buf_rd_if.buffer``
+     - One per reader.
+   * - ``status``
+     - ``akm_buf_status_if.buffer``
+     - ``free_rows_min``, parameter ``RowWidth = $clog2(Capacity/2)``.
+   * - ``events``
+     - ``akm_event_if.source``
+     - Error and statistics events.
+   * - ``regs``
+     - ``akm_reg_if.slave``
+     - Indirect access to the counters.
+
+The buffer contains its own ``akm_slot_timer``. Its slot cycle ``c`` is 0 in
+the first cycle after reset and counts modulo 8, as in every other unit. A
+writer or reader of phase ``p`` is at beat index ``(c - p) mod 8``, and its
+beat-0 cycles are those with ``c = p``.
+
+Writing
+-------
+
+A writer presents a cell in 8 consecutive cycles, beat ``b`` in the cycle in
+which it is at beat index ``b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - sampled
+     - meaning
+   * - ``valid``
+     - every beat
+     - Must be 1 on all 8 beats of a cell.
+   * - ``first``
+     - beat 0
+     - 1 with beat 0, 0 with every other beat.
+   * - ``queue``, ``tag``
+     - beat 0
+     - Destination queue and the tag returned to the reader.
+   * - ``data``
+     - every beat
+     - 256 data bits.
+   * - ``bad``
+     - every beat
+     - Sets the cell's bad mark. The mark is sticky for the life of the cell.
+   * - ``reserve``
+     - any cycle (IM)
+     - Reserves one row in each lane for a cell that this writer will
+       write. Counted only together with ``reserve_ready``.
+   * - ``reserve_ready``
+     - output (IM)
+     - Registered. The writer may assert ``reserve`` in this cycle. Always
+       0 in the OM.
+
+At beat 0 the buffer chooses the lane, takes a row from that lane's free list,
+sets the cell's ownership bit, stores ``tag`` and the beat's ``bad``, and writes
+the encoded beat to bank ``lane``. At the end of that cycle the cell is the tail
+of ``queue``. Beats 1 to 7 are written to banks ``2*b + lane`` of the same
+row, and a ``bad`` on any of them sets the mark.
+
+Lane choice
+~~~~~~~~~~~
+
+The starting writer and the reader at beat 0 in the same cycle are paired
+(same phase), and they are the only pair that can touch the same banks. The
+writer's lane is decided at beat 0 as follows.
+
+#. If the paired reader is granted in this cycle, the writer takes the lane
+   opposite the lane of the cell that the reader starts to read.
+#. Otherwise it takes lane 1 if lane 1 has more free rows than lane 0, and
+   lane 0 otherwise.
+
+The chosen lane must have a free row. If it has none, which the reservation
+and skip rules below rule out, the cell is neither written nor enqueued.
+
+Reservations (IM)
+~~~~~~~~~~~~~~~~~
+
+In the IM every cell must be reserved before its first beat. A ``reserve`` in
+a cycle with ``reserve_ready`` holds one row in each lane. The writer then
+starts the cell at one of its later beat-0 cycles (at least one cycle after the
+reserve), and that beat 0 releases both holds while the cell takes its row, so
+the lane it is forced into always has room. A writer has at most one reserved
+cell that has not started. It may reserve its next cell in the cycle in which
+the previous one starts.
+
+``reserve_ready`` is computed at the end of each cycle from the number of
+unreserved rows ``U`` of the fuller lane after that cycle's reserves, starts
+and frees:
+
+* ``U >= Writers``: offered to every writer.
+* ``1 <= U < Writers``: offered to one writer, chosen by a pointer that
+  steps through the writers, one per cycle.
+* ``U = 0``: offered to none.
+
+Any set of writers reserving in one cycle is therefore covered.
+``status.free_rows_min`` is ``U`` as a register, updated every cycle. In the
+OM it is the free row count of the fuller lane.
+
+Reader skip (OM)
+~~~~~~~~~~~~~~~~
+
+In the OM the writer cannot wait, so the reader yields. A request is refused
+(``grant = 0``) when the queue is empty, or when the paired writer starts a
+cell in the same cycle and the lane opposite the head cell's lane has no free
+row. The writer then takes the lane with the more free rows, which is the head
+cell's lane. The reader may ask again at its next beat-0 cycle.
+
+Reading
+-------
+
+A reader asserts ``request`` with ``queue`` in its beat-0 cycle ``a``.
+``grant`` is combinational in the same cycle and is 0 in every other cycle.
+
+* IM: ``grant = request`` in the beat-0 cycle.
+* OM: ``grant = request`` unless the skip rule or an empty queue refuses it.
+
+A granted request dequeues the head cell of ``queue`` at the end of cycle
+``a``. Beat ``b`` is read from its bank in cycle ``a + b`` and appears on the
+read port in cycle ``a + b + 2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``valid``
+     - 1 in cycles ``a + 2`` to ``a + 9``.
+   * - ``first``, ``last``
+     - 1 with beat 0 and with beat 7.
+   * - ``data``
+     - The beat after SECDED correction.
+   * - ``bad``
+     - The cell's bad mark, OR an uncorrectable word in this or an earlier
+       beat of the cell.
+   * - ``tag``
+     - The cell's tag, with ``first``.
+
+``bad`` with beat ``b`` includes every ``bad`` that the cell's writer asserted
+up to and including cycle ``a + b``. Outside ``valid`` all read-port outputs
+are 0.
+
+The cell is freed at the end of cycle ``a + 7``, when its last beat is read:
+its ownership bit is cleared and its row is pushed to the tail of its lane's
+free list. A bad cell is read and freed like any other. The order in which free
+rows are handed out is not part of the interface.
+
+Queue operations in one cycle
+-----------------------------
+
+At most one writer starts a cell and at most one reader starts a read in any
+cycle, so each cycle has at most one enqueue and one dequeue. A dequeue sees
+the queue as it was at the start of the cycle, and an enqueue in the same cycle
+is appended behind it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - Enqueue and dequeue of one non-empty queue in one cycle
+     - The dequeue takes the old head and the new cell becomes the tail. A
+       queue of one cell is left holding only the new cell.
+   * - Enqueue into an empty queue and dequeue of it in one cycle
+     - The dequeue finds the queue empty (IM: empty read, OM: no grant). The
+       new cell is the head from the next cycle.
+   * - Dequeues of one queue in two consecutive cycles
+     - The first takes the head and the second the next cell, which is the
+       head from the next cycle.
+   * - Dequeue in the cycle after an enqueue into an empty queue
+     - The new cell is read. Each beat is read one cycle or more after it was
+       written, so the read is cut-through.
+
+The head, tail and next pointers are flops, and the next head is the next
+pointer of the head cell, read directly. No RAM is read to find the next head.
+
+SECDED
+------
+
+Each 288-bit bank word is four (72,64) Hsiao code words. Code word ``k``
+holds data bits ``64*k`` to ``64*k + 63`` in word bits ``72*k`` to
+``72*k + 63`` and its 8 check bits in word bits ``72*k + 64`` to
+``72*k + 71``. The H matrix columns of the data bits are the 56 weight-3
+columns in ascending order, followed by ``8'b0001_1111`` rotated left by 0 to 7.
+The check bits have weight-1 columns, so check bit ``j`` is the XOR of the data
+bits whose column has bit ``j`` set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - syndrome
+     - outcome
+   * - zero
+     - No error.
+   * - equal to a data bit's column
+     - That bit is inverted. Counted as a single-bit error.
+   * - weight 1
+     - A check bit was wrong, the data is used as read. Counted as a
+       single-bit error.
+   * - any other
+     - Uncorrectable. The data bits are passed as read and the beat, with
+       every later beat of the cell, carries ``bad``.
+
+Counters and events
+-------------------
+
+The buffer keeps three 32-bit wrapping counters, reset to zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - counter
+     - counts
+   * - 0
+     - SBE
+     - Code words with a corrected single-bit error, over all readers.
+   * - 1
+     - DBE
+     - Cells that read an uncorrectable word, each once, at its first such
+       beat (the cells dropped).
+   * - 2
+     - leak
+     - Double allocations, double frees and conservation mismatches.
+
+A count reaches its counter within 4 cycles of the beat or operation that
+caused it.
+
+The counters are read through ``regs`` at ``req_addr[15:12] = IndSpace``,
+``req_addr[11:8] = IndInstance``, ``req_addr[7:4] = 0`` and
+``req_addr[3:0] = item``. The buffer answers a request to its own space and
+instance exactly two cycles after ``req_valid`` with ``rsp_valid = 1``. A read
+of items 0 to 2 returns the counter with ``rsp_error = 0``. A write, or a read
+of any other item, returns ``rsp_rdata = 0`` and ``rsp_error = 1`` and changes
+nothing. In every other cycle ``rsp_valid``, ``rsp_rdata`` and ``rsp_error``
+are 0.
+
+``events`` carries at most one event per cycle, with ``location = Location``.
+When several are pending in one cycle the first in the table below is sent and
+the others are dropped, but every one is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - priority
+     - code
+     - detail
+     - raised by
+   * - 1
+     - ``EvBufferDoubleAlloc``
+     - cell id
+     - A cell taken from the free list whose ownership bit is set.
+   * - 2
+     - ``EvBufferDoubleFree``
+     - cell id
+     - A freed cell whose ownership bit is clear. The row is not pushed.
+   * - 3
+     - ``EvBufferConservation``
+     - sum of free, queued and in-transfer cells
+     - The start of a mismatch between that sum and ``Capacity``.
+   * - 4
+     - ``EvBufferEmptyRead``
+     - queue
+     - An IM request for an empty queue.
+   * - 5
+     - ``EvBufferDbe``
+     - cell id
+     - The first beat of a cell with an uncorrectable word.
+   * - 6
+     - ``EvBufferSbe``
+     - cell id
+     - A beat with at least one corrected word.
+
+Among several readers with an ECC event in one cycle, the lowest-numbered reader
+wins. An allocation, free or request event is sent two cycles after the cycle
+of the operation, and an ECC event one cycle after its beat appears on the read
+port. A conservation event follows within 4 cycles of the mismatch.
+
+Cell accounting
+---------------
+
+Every cell is exactly one of: free (in a lane's free list), queued (enqueued
+and not yet dequeued, including a cell whose later beats are still being
+written) or in transfer (dequeued and not yet freed). The sum of the free rows
+of both lanes, the queued cells and the cells in transfer is compared with
+``Capacity`` every cycle. Reservations do not take rows out of the free lists,
+so they are not part of the sum.
+
+The ownership map holds one bit per cell. It is set when the cell is taken from
+a free list and cleared when the cell is freed.
+
+Protocol errors
+---------------
+
+The buffer relies on its writers and readers for the rules below. The bound
+checker (``akm_cell_buffer_checker``) fails on each, and the stated outcome is
+only what the RTL happens to do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - error
+     - outcome
+   * - An IM request for an empty queue
+     - Granted. The reader delivers 8 beats with ``data = 0``, ``tag = 0`` and
+       ``bad = 1``, no bank is read, nothing is freed, and
+       ``EvBufferEmptyRead`` is raised.
+   * - ``reserve`` without ``reserve_ready``
+     - Ignored.
+   * - An IM cell started without a reservation
+     - Accounted as if it had one, so later reservations may not be covered.
+   * - A start whose lane has no free row, or ``queue >= Queues``
+     - The cell is dropped silently.
+   * - ``valid`` beats not in 8 consecutive cycles, ``first`` off beat 0
+     - A beat outside a started cell is ignored. A missing beat leaves the
+       row's old content in its bank.
+   * - ``request`` outside the beat-0 cycle, or ``queue >= Queues``
+     - Not granted.
+
+Storage
+-------
+
+Each bank is an ``akm_sram_sp`` of ``Capacity/2`` rows by 288 bits. The
+wrapper keeps arrays of 4,096 bits or less in flops. Larger arrays use ASAP7
+fakeram7 macros, with the row as the address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows per lane
+     - macros per bank
+     - word bits
+   * - 65 to 256
+     - ``fakeram7_256x256``, ``fakeram7_256x32``
+     - 0 to 255, 256 to 287
+   * - 15 to 64
+     - ``fakeram7_64x256``, ``fakeram7_64x28``, 4 columns of flops
+     - 0 to 255, 256 to 283, 284 to 287
+
+The next pointers, heads, tails, free lists, ownership map, bad marks and tags
+are flops, because each needs a read and a write in the same cycle.
+
+Bit-flip hook
+-------------
+
+The simulation models of the macros (``dv/sram``) have a task
+``flip_bit(row, column)`` that inverts one stored bit at once. The flipped bit
+stays until the row is written again. Bank ``k`` of a buffer is
+``gen_bank[k].u_ram`` below the buffer instance, and its macros are
+``gen_wide[0].u_macro`` (word bits 0 to 255) and ``gen_narrow[0].u_macro``
+(word bits from 256), with ``column`` counted from the macro's bit 0. For
+example, to flip data bit 70 of beat 3 of cell ``{1, 17}``:
+
+.. code-block:: systemverilog
+
+   dut.gen_bank[7].u_ram.gen_wide[0].u_macro.flip_bit(17, 70);
+
+Bits kept in the wrapper's flops have no hook.
+
+Bound checker
+-------------
+
+``dv/bind/akm_cell_buffer_checker.sv`` is attached from the testbench with
+
+.. code-block:: systemverilog
+
+   bind akm_cell_buffer akm_cell_buffer_checker #(
+       .Writers(Writers),
+       .Readers(Readers),
+       .Queues(Queues),
+       .Capacity(Capacity),
+       .OutputMode(OutputMode),
+       .WriterPhaseOffset(WriterPhaseOffset),
+       .ReaderPhaseOffset(ReaderPhaseOffset)
+   ) u_checker (.*);
+
+It keeps its own model of the queues, ownership, free rows and reservations and
+asserts, every cycle: at most one access per bank, no read of a cell that is
+not owned, FIFO order in every queue, conservation of cells, reservations
+within the free rows of each lane, a free row in the lane that a starting
+writer is forced into, and the port rules of Protocol errors.
