@@ -1,0 +1,46 @@
+include tools/flow.mk
+
+BUILDS      := crrd cmsd crrd_og
+TOP         := akm_fabric
+BUILD_DIR   := build
+MACRO_VIEWS := -F dv/sram/sram_models.f
+JOBS        ?= $(shell nproc)
+
+.PHONY: all ci lint test elab model mutants coverage synth pnr tools clean
+
+all: ci
+
+ci: lint test elab
+
+tools:
+	@for tool in $(REQUIRED_TOOLS) verilator slang python3; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# lint: every shipped build, both linters
+lint: tools $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD_DIR)/lint
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt \
+	  -F rtl/builds/akm_$*.f $(MACRO_VIEWS)
+	slang --top $(TOP) --error-limit 20 -F rtl/builds/akm_$*.f $(MACRO_VIEWS)
+
+# elab: structural check of every shipped build
+elab: tools $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(ELAB_CHECK_SCRIPT) $(TOP) rtl/builds/akm_$*.f $(BUILD_DIR)/elab/$*.log $(MACRO_NAMES)
+
+# test: self-checking unit and top-level regression
+test: tools
+	python3 dv/run_tests.py dv/tests.txt --simulate $(SIMULATE) --jobs $(JOBS) \
+	  --logs $(BUILD_DIR)/tests --group ci
+
+test-%: tools
+	python3 dv/run_tests.py dv/tests.txt --simulate $(SIMULATE) --jobs $(JOBS) \
+	  --logs $(BUILD_DIR)/tests --group $*
+
+clean:
+	rm -rf $(BUILD_DIR)
