@@ -1,0 +1,165 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through the plan and recomputed its budgets. A
+second reading of the plan later added the cases C1 to C4. Each row gives the
+failing case, its severity, the fix and the test or run that covers it. The
+status column says whether that test exists in the regression and passes, as
+of the last ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18 10
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+     - status
+   * - R1
+     - A cell counted as eligible 2 cycles after its last beat could have its
+       buffer write deferred without bound while its forced lane was full, so
+       a granted read popped an empty list.
+     - serious
+     - An admitted cell reserves a row in each lane until written, so its
+       write is never deferred. Cells that cannot be admitted wait uncounted
+       in staging. Open grants use the slot sample.
+     - Top-level test ``fill`` (IM filled by stalled outputs), the empty-read
+       assertion of the cell buffer checker, and the zero-load latency test
+       ``single``.
+     - see known issues
+   * - R2
+     - CRRD-OG: holding back a cell for every concurrently requesting VOQ left
+       the open grant of the reference's figures 8 and 9 unused.
+     - serious
+     - An open grant has priority, and a concurrent phase-1 match whose VOQ is
+       left without a cell or credit is dropped at the slot's last cycle.
+     - CRRD-OG worked example at n=m=k=3 and random CRRD-OG traffic against
+       the transaction model.
+     - not built yet
+   * - R3
+     - CRRD-OG during a resync: a frozen VOQ took an open grant whose cell
+       landed after the snapshot, giving the pair 9 credits.
+     - serious
+     - A frozen VOQ takes no open grant.
+     - Resync under CRRD-OG load, with the credit assertions.
+     - not built yet
+   * - R4
+     - One port sending rare bad CRCs made every CM cross its error
+       threshold, and the fabric masked itself to zero capacity.
+     - serious
+     - CRC checked at ingress, poisoned cells not charged to a CM, and
+       automatic masking stopped at a register limit.
+     - Top-level test ``errors`` (bad CRC at ingress counted at the port);
+       the two-CM masking test.
+     - partly built
+   * - R5
+     - A CM that corrupted a sideband source bit or stopped driving valid
+       made cells vanish or be credited to the wrong pair, silently.
+     - serious
+     - Dispatch notices from every IM to every OM. The OM detects lost and
+       unexpected cells, logs them, charges the CM and returns the credit.
+     - Fault-injection tests with a sideband flip and an idle CM output.
+     - not built yet
+   * - R6
+     - A pointer write raced the pipeline's boundary update and the preloaded
+       state was lost.
+     - minor
+     - Pointer writes are accepted only after the scheduler reports itself
+       drained. An early write is refused with ``PSLVERR``.
+     - Register test of an early and a drained pointer write.
+     - not built yet
+   * - R7
+     - The credit invariant left out credits reserved by phase-1 matches, so
+       its checker fired on the first cell.
+     - minor
+     - Reserved credits count as credits in flight.
+     - Credit invariant assertion of the top-level checker, in every
+       top-level test.
+     - see known issues
+   * - R8
+     - An old-epoch reply unfroze an IM, a short resync timeout restarted
+       forever, and a masked CM's counts were never cleared.
+     - minor
+     - Unfreeze on a reply of the current epoch only, a minimum timeout, and
+       unmasking clears the CM's counts.
+     - Resync tests and the credit protocol model (``make model``).
+     - not built yet
+   * - R9
+     - Three builds of 22,000 slots at 64 ports might take 15 to 45 minutes
+       in simulation.
+     - serious unless measured
+     - Measure the simulator's speed first, run the builds in parallel, and
+       compute CRCs in the testbench rather than calling out per cell.
+     - Simulator speed and CI run time in the README.
+     - see known issues
+   * - R10
+     - List state needs a read and a write every cycle and was missing from
+       the storage count. The 16-port layout build is far over 40,000 cells.
+     - minor
+     - List state in flops and counted. The layout may run unit by unit.
+     - ``make synth`` cell and flop counts, ``make pnr``.
+     - not run yet
+   * - R11
+     - Eligibility computed in the cycle of the 64-input grant left no
+       timing margin.
+     - minor
+     - Eligibility is registered at the previous slot's last cycle.
+     - ``make synth`` timing of the full build.
+     - not run yet
+   * - R12
+     - Switching every crossbar at the global slot boundary cut cells, since
+       CM(r)'s cells cross it.
+     - minor
+     - Each CM switches at its own phase and holds the next configuration.
+     - Random full-rate traffic with a new configuration every slot.
+     - see known issues
+   * - R13
+     - With the one-slot pointer lag the reference's examples reproduce only
+       from suitable initial states.
+     - note
+     - The directed tests preload the pointers and say so.
+     - The three worked-example tests at n=m=k=3.
+     - not built yet
+   * - R14
+     - No throughput figure existed for the one-slot pointer lag.
+     - note
+     - The transaction model runs alone at 95% load for all three schemes.
+     - Model-only throughput runs, results in the verification document.
+     - see verification document
+   * - C1
+     - A CM whose grants all have bad parity (or are stuck at zero) is never
+       masked. Its VOQ keeps matching the same link and losing.
+     - serious
+     - Bad-parity grants seen by an IM and regular grants without an accept
+       count towards the CM's masking threshold.
+     - Fault test with corrupted grants from one CM.
+     - not built yet
+   * - C2
+     - Returning a credit for a cell without a notice creates a ninth credit
+       when a CM duplicates a cell, so an OM can overflow.
+     - serious
+     - No credit for a cell without a good notice. The cell is dropped and a
+       credit resync of every port of that OM starts.
+     - Fault test with a duplicated cell on an idle CM output.
+     - credit part built, resync not built yet
+   * - C3
+     - CRRD-OG: with two admitted cells staged in one port, an open grant
+       could read the second one before its write started.
+     - serious
+     - A port admits its next cell only once the previous cell's write has
+       started, and open grants take only cells of the slot sample.
+     - CRRD-OG random traffic with back-to-back cells on every port,
+       and the empty-read assertion.
+     - not built yet
+   * - C4
+     - Stalled outputs under uniform load fill the shared input buffer and
+       stop traffic to every other output. The VOQ limit had no reset value.
+     - serious
+     - A VOQ is also blocked when it holds as many cells as the fuller lane
+       has free rows. ``VOQ_LIMIT`` resets to 128.
+     - Top-level test ``stall`` (one stalled output while the others run) and
+       a test with eight stalled outputs.
+     - see known issues
