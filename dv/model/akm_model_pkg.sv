@@ -1,0 +1,430 @@
+package akm_model_pkg;
+  import akm_pkg::*;
+
+  localparam int MaxLinks = 8;
+  localparam int MaxQueues = MaxModules * MaxPorts;
+  localparam int Idle = -1;
+  localparam int InitialCredits = OmCellsPerPair;
+  localparam int DefaultIterations = 4;
+
+  // indirect pointer kinds of the matcher space
+  localparam int PointerKindLink = 0;
+  localparam int PointerKindQueue = 1;
+  localparam int PointerKindSlave = 2;
+
+  typedef logic [MaxQueues-1:0] queue_mask_t;
+
+  // first set bit of mask at or after start, wrapping to bit 0
+  function automatic int round_robin_pick(input queue_mask_t mask, input int start);
+    queue_mask_t upper;
+    queue_mask_t lowest;
+    if (mask == '0) return Idle;
+    upper = mask & ({MaxQueues{1'b1}} << start);
+    if (upper != '0) mask = upper;
+    lowest = mask & (~mask + 1'b1);
+    return $clog2(lowest);
+  endfunction
+
+  typedef struct {
+    int module_index;
+    int queue;
+    int count;
+  } counter_update_t;
+
+  class akm_dispatch_model;
+    int n;
+    int m;
+    int k;
+    int queues;
+    scheme_e scheme;
+
+    // configuration, taken with the slot sample
+    int iterations;
+    bit sched_enable;
+    int active_iterations;
+
+    int slot;
+
+    // per-VOQ counters of every IM
+    int occupancy[MaxModules][MaxQueues];
+    int inflight[MaxModules][MaxQueues];
+    int credits[MaxModules][MaxQueues];
+
+    // slot sample
+    queue_mask_t eligible[MaxModules];
+    int sample_cells[MaxModules][MaxQueues];
+    int sample_credits[MaxModules][MaxQueues];
+
+    // pointers
+    int link_pointer[MaxModules][MaxLinks];
+    int queue_pointer[MaxModules][MaxQueues];
+    int slave_pointer[MaxModules][MaxModules][MaxLinks];
+    int central_pointer[MaxLinks][MaxModules];
+
+    // requests of the matching in phase 2
+    int request_queue[MaxModules][MaxLinks];
+
+    // outcome of the slot that ended last
+    int match_queue[MaxModules][MaxLinks];
+    bit match_dropped[MaxModules][MaxLinks];
+    int dispatch_queue[MaxModules][MaxLinks];
+    bit dispatch_open[MaxModules][MaxLinks];
+
+    queue_mask_t group_mask[MaxModules];
+
+    // events of the current cycle and the credit register stage
+    counter_update_t admissions[$];
+    counter_update_t credit_arrivals[$];
+    counter_update_t credit_registered[$];
+    counter_update_t reads[$];
+
+    // statistics
+    longint regular_grants;
+    longint lost_requests;
+    longint open_grants;
+    longint open_grants_taken;
+    longint dropped_matches;
+    longint dispatched_cells;
+
+    function new(int ports, int links, int modules, scheme_e scheme_select);
+      n = ports;
+      m = links;
+      k = modules;
+      queues = ports * modules;
+      scheme = scheme_select;
+      for (int j = 0; j < MaxModules; j++) begin
+        group_mask[j] = '0;
+        if (j < k) begin
+          for (int h = 0; h < n; h++) group_mask[j][h*k+j] = 1'b1;
+        end
+      end
+      reset();
+    endfunction
+
+    function void reset();
+      iterations = DefaultIterations;
+      sched_enable = 1'b1;
+      active_iterations = DefaultIterations;
+      slot = 0;
+      for (int i = 0; i < MaxModules; i++) begin
+        eligible[i] = '0;
+        for (int v = 0; v < MaxQueues; v++) begin
+          occupancy[i][v] = 0;
+          inflight[i][v] = 0;
+          credits[i][v] = InitialCredits;
+          sample_cells[i][v] = 0;
+          sample_credits[i][v] = InitialCredits;
+          queue_pointer[i][v] = 0;
+        end
+        for (int r = 0; r < MaxLinks; r++) begin
+          link_pointer[i][r] = 0;
+          request_queue[i][r] = Idle;
+          match_queue[i][r] = Idle;
+          match_dropped[i][r] = 1'b0;
+          dispatch_queue[i][r] = Idle;
+          dispatch_open[i][r] = 1'b0;
+          central_pointer[r][i] = 0;
+          for (int j = 0; j < MaxModules; j++) slave_pointer[i][j][r] = 0;
+        end
+      end
+      admissions.delete();
+      credit_arrivals.delete();
+      credit_registered.delete();
+      reads.delete();
+      regular_grants = 0;
+      lost_requests = 0;
+      open_grants = 0;
+      open_grants_taken = 0;
+      dropped_matches = 0;
+      dispatched_cells = 0;
+    endfunction
+
+    // pointer preload, same spaces and indices as the indirect registers
+    function void preload_matcher(int module_index, int kind, int index, int value);
+      case (kind)
+        PointerKindLink: link_pointer[module_index][index] = value;
+        PointerKindQueue: queue_pointer[module_index][index] = value;
+        PointerKindSlave: slave_pointer[module_index][index/8][index%8] = value;
+        default: $error("model: pointer kind %0d does not exist", kind);
+      endcase
+    endfunction
+
+    function void preload_central(int central_index, int output_module, int value);
+      central_pointer[central_index][output_module] = value;
+    endfunction
+
+    function void configure(int iteration_count, bit enable);
+      iterations = iteration_count;
+      sched_enable = enable;
+    endfunction
+
+    // inputs of the current cycle
+    function void admit(int module_index, int queue);
+      counter_update_t update;
+      update.module_index = module_index;
+      update.queue = queue;
+      update.count = 1;
+      admissions.push_back(update);
+    endfunction
+
+    function void credit(int module_index, int output_module, int port, int count);
+      counter_update_t update;
+      update.module_index = module_index;
+      update.queue = port * k + output_module;
+      update.count = count;
+      credit_arrivals.push_back(update);
+    endfunction
+
+    // end of one clock cycle, last_cycle marks slot cycle 7
+    function void tick(bit last_cycle);
+      foreach (reads[index]) begin
+        occupancy[reads[index].module_index][reads[index].queue]--;
+        inflight[reads[index].module_index][reads[index].queue]--;
+      end
+      reads.delete();
+
+      if (last_cycle) end_slot();
+
+      foreach (admissions[index]) begin
+        occupancy[admissions[index].module_index][admissions[index].queue]++;
+      end
+      admissions.delete();
+      foreach (credit_registered[index]) begin
+        credits[credit_registered[index].module_index][credit_registered[index].queue] +=
+            credit_registered[index].count;
+      end
+      credit_registered = credit_arrivals;
+      credit_arrivals.delete();
+
+      if (last_cycle) begin
+        take_sample();
+        slot++;
+      end
+    endfunction
+
+    function void take_sample();
+      active_iterations = iterations;
+      for (int i = 0; i < k; i++) begin
+        eligible[i] = '0;
+        for (int v = 0; v < queues; v++) begin
+          sample_cells[i][v] = occupancy[i][v] - inflight[i][v];
+          sample_credits[i][v] = credits[i][v];
+          eligible[i][v] = sched_enable && sample_cells[i][v] > 0 && credits[i][v] > 0;
+        end
+      end
+    endfunction
+
+    // phase 1 of one IM on the slot sample
+    function void phase1_crrd(int i);
+      queue_mask_t available;
+      int granted_queue[MaxLinks];
+      bit link_matched[MaxLinks];
+      available = eligible[i];
+      for (int r = 0; r < m; r++) begin
+        link_matched[r] = 1'b0;
+        match_queue[i][r] = Idle;
+      end
+
+      for (int iteration = 0; iteration < active_iterations; iteration++) begin
+        bit any_grant;
+        any_grant = 1'b0;
+
+        // link arbiters grant
+        for (int r = 0; r < m; r++) begin
+          granted_queue[r] = Idle;
+          if (!link_matched[r]) begin
+            if (scheme == SchemeCmsd) granted_queue[r] = master_slave_grant(i, r, available);
+            else granted_queue[r] = round_robin_pick(available, link_pointer[i][r]);
+          end
+          if (granted_queue[r] != Idle) any_grant = 1'b1;
+        end
+        if (!any_grant) break;
+
+        // VOQ arbiters accept
+        for (int r = 0; r < m; r++) begin
+          int v;
+          queue_mask_t granting_links;
+          int accepted;
+          v = granted_queue[r];
+          if (v == Idle || !available[v]) continue;
+          granting_links = '0;
+          for (int link = 0; link < m; link++) begin
+            if (granted_queue[link] == v) granting_links[link] = 1'b1;
+          end
+          accepted = round_robin_pick(granting_links, queue_pointer[i][v]);
+          match_queue[i][accepted] = v;
+          link_matched[accepted] = 1'b1;
+          available[v] = 1'b0;
+        end
+      end
+    endfunction
+
+    // CMSD grant of link r: master picks a group, its slave picks a VOQ
+    function int master_slave_grant(int i, int r, queue_mask_t available);
+      queue_mask_t groups;
+      queue_mask_t members;
+      int j;
+      int h;
+      groups = '0;
+      for (int group = 0; group < k; group++) begin
+        if ((available & group_mask[group]) != '0) groups[group] = 1'b1;
+      end
+      j = round_robin_pick(groups, link_pointer[i][r]);
+      if (j == Idle) return Idle;
+      members = '0;
+      for (int port = 0; port < n; port++) members[port] = available[port*k+j];
+      h = round_robin_pick(members, slave_pointer[i][j][r]);
+      return h * k + j;
+    endfunction
+
+    function void end_slot();
+      bit granted[MaxModules][MaxLinks];
+      int open_module[MaxModules][MaxLinks];
+      int new_request[MaxModules][MaxLinks];
+
+      // phase 1 of the ending slot runs on pointers not yet moved at this edge
+      for (int i = 0; i < k; i++) phase1_crrd(i);
+
+      // phase 2 of the previous matching in every CM
+      for (int i = 0; i < k; i++) begin
+        for (int r = 0; r < m; r++) begin
+          granted[i][r] = 1'b0;
+          open_module[i][r] = Idle;
+        end
+      end
+      for (int r = 0; r < m; r++) begin
+        queue_mask_t requesters[MaxModules];
+        queue_mask_t losers;
+        queue_mask_t opened;
+        for (int j = 0; j < k; j++) requesters[j] = '0;
+        for (int i = 0; i < k; i++) begin
+          if (request_queue[i][r] != Idle) requesters[request_queue[i][r]%k][i] = 1'b1;
+        end
+        losers = '0;
+        for (int j = 0; j < k; j++) begin
+          int winner;
+          winner = round_robin_pick(requesters[j], central_pointer[r][j]);
+          if (winner != Idle) begin
+            granted[winner][r] = 1'b1;
+            losers |= requesters[j];
+            losers[winner] = 1'b0;
+          end
+        end
+        if (scheme == SchemeCrrdOg) begin
+          opened = '0;
+          for (int j = 0; j < k; j++) begin
+            int receiver;
+            if (requesters[j] != '0) continue;
+            receiver = round_robin_pick(losers & ~opened, central_pointer[r][j]);
+            if (receiver != Idle) begin
+              open_module[receiver][r] = j;
+              opened[receiver] = 1'b1;
+            end
+          end
+        end
+      end
+
+      // IM side: outcomes, open grants, drops, counters
+      for (int i = 0; i < k; i++) begin
+        queue_mask_t lost;
+        queue_mask_t regular;
+        queue_mask_t taken;
+        lost = '0;
+        regular = '0;
+        taken = '0;
+        for (int r = 0; r < m; r++) begin
+          int v;
+          v = request_queue[i][r];
+          dispatch_queue[i][r] = Idle;
+          dispatch_open[i][r] = 1'b0;
+          if (v == Idle) continue;
+          if (granted[i][r]) begin
+            regular[v] = 1'b1;
+            dispatch_queue[i][r] = v;
+            regular_grants++;
+          end else begin
+            lost[v] = 1'b1;
+            lost_requests++;
+            inflight[i][v]--;
+            credits[i][v]++;
+          end
+        end
+
+        for (int r = 0; r < m; r++) begin
+          queue_mask_t candidates;
+          int v;
+          if (open_module[i][r] == Idle) continue;
+          open_grants++;
+          candidates = '0;
+          for (int q = 0; q < queues; q++) begin
+            candidates[q] = sample_cells[i][q] + lost[q] >= 1 &&
+                sample_credits[i][q] + lost[q] >= 1;
+          end
+          candidates &= group_mask[open_module[i][r]] & ~regular & ~taken;
+          v = round_robin_pick(candidates, 0);
+          if (v == Idle) continue;
+          taken[v] = 1'b1;
+          dispatch_queue[i][r] = v;
+          dispatch_open[i][r] = 1'b1;
+          open_grants_taken++;
+          inflight[i][v]++;
+          credits[i][v]--;
+        end
+
+        for (int r = 0; r < m; r++) begin
+          int v;
+          v = match_queue[i][r];
+          match_dropped[i][r] = 1'b0;
+          new_request[i][r] = Idle;
+          if (v == Idle) continue;
+          if (taken[v] && (sample_cells[i][v] + lost[v] == 1 ||
+                           sample_credits[i][v] + lost[v] == 1)) begin
+            match_dropped[i][r] = 1'b1;
+            dropped_matches++;
+            continue;
+          end
+          new_request[i][r] = v;
+          inflight[i][v]++;
+          credits[i][v]--;
+        end
+
+        for (int r = 0; r < m; r++) begin
+          counter_update_t update;
+          if (dispatch_queue[i][r] == Idle) continue;
+          update.module_index = i;
+          update.queue = dispatch_queue[i][r];
+          update.count = 1;
+          reads.push_back(update);
+          dispatched_cells++;
+        end
+      end
+
+      // pointers move for regular grants only
+      for (int i = 0; i < k; i++) begin
+        for (int r = 0; r < m; r++) begin
+          int v;
+          int j;
+          int h;
+          if (!granted[i][r]) continue;
+          v = request_queue[i][r];
+          j = v % k;
+          h = v / k;
+          if (scheme == SchemeCmsd) begin
+            link_pointer[i][r] = (j + 1) % k;
+            slave_pointer[i][j][r] = (h + 1) % n;
+          end else begin
+            link_pointer[i][r] = (v + 1) % queues;
+          end
+          queue_pointer[i][v] = (r + 1) % m;
+          central_pointer[r][j] = (i + 1) % k;
+        end
+      end
+
+      for (int i = 0; i < k; i++) begin
+        for (int r = 0; r < m; r++) request_queue[i][r] = new_request[i][r];
+      end
+    endfunction
+
+  endclass
+
+endpackage
