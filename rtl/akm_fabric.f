@@ -24,6 +24,9 @@ common/akm_secded_dec.sv
 common/akm_cell_buffer.sv
 im/akm_ingress_port.sv
 im/akm_voq_manager.sv
+im/akm_matcher_pointers.sv
+im/akm_matcher_crrd_grant.sv
+im/akm_matcher_cmsd_grant.sv
 im/akm_dispatch_matcher.sv
 im/akm_input_module.sv
 cm/akm_central_arbiter.sv
