@@ -1,0 +1,411 @@
+module akm_central_arbiter
+  import akm_pkg::*;
+#(
+    parameter  int                            Modules      = 8,
+    parameter  int                            CentralIndex = 0,
+    parameter  int                            Scheme       = 0,
+    parameter  logic [EventLocationWidth-1:0] Location     = '0,
+    localparam int                            IndexWidth   = (Modules > 1) ? $clog2(Modules) : 1
+) (
+    input logic clk,
+    input logic rst,
+
+           akm_sched_if.cm         sched         [Modules],
+           akm_xbar_cfg_if.arbiter xbar,
+           akm_ctrl_if.unit        control,
+           akm_event_if.source     events,
+           akm_reg_if.slave        regs,
+    output logic                   event_overflow
+);
+
+  localparam int OpenSplit = (Modules + 1) / 2;
+  localparam int EventSources = 2 * Modules;
+  localparam int DrainBoundaries = 2;
+  localparam int DrainCountWidth = $clog2(DrainBoundaries + 1);
+  localparam int RegOffsetWidth = 8;
+
+  if (GrantCycle != RequestCycle + 4 || AcceptCycle != LastSlotCycle) begin : g_bad_schedule
+    $error("central arbiter pipeline expects grants four cycles after requests");
+  end
+
+  typedef logic [Modules-1:0] im_mask_t;
+
+  logic     [ SlotCycleWidth-1:0]                  slot_cycle;
+  logic     [      SlotWidth-1:0]                  slot_number;
+  logic                                            slot_last;
+
+  request_t [        Modules-1:0]                  request_in;
+  accept_t  [        Modules-1:0]                  accept_in;
+
+  // requests
+  logic     [        Modules-1:0]                  request_valid;
+  logic     [        Modules-1:0][ModuleWidth-1:0] request_output;
+
+  // regular grants per output, one-hot over IMs
+  im_mask_t [        Modules-1:0]                  request_for_output;
+  im_mask_t [        Modules-1:0]                  regular_pick;
+  logic     [        Modules-1:0]                  regular_pick_valid;
+  im_mask_t [        Modules-1:0]                  regular_grant;
+  logic     [        Modules-1:0]                  output_requested;
+
+  // open grants per output, one-hot over IMs
+  im_mask_t [        Modules-1:0]                  open_grant;
+  im_mask_t [        Modules-1:0]                  open_grant_next;
+
+  // grants per IM
+  grant_t   [        Modules-1:0]                  grant_issue;
+  grant_t   [        Modules-1:0]                  grant_drive;
+  grant_t   [        Modules-1:0]                  grant_issued;
+
+  // pointers
+  logic     [        Modules-1:0][ IndexWidth-1:0] pointer;
+
+  // checks and events per link
+  logic     [        Modules-1:0]                  request_bad;
+  logic     [        Modules-1:0]                  accept_bad;
+  logic     [        Modules-1:0]                  accept_match;
+  logic     [   EventSources-1:0]                  link_event_valid;
+  event_t   [   EventSources-1:0]                  link_event_info;
+
+  // indirect access
+  logic                                            reg_hit;
+  logic                                            reg_stage_valid;
+  logic                                            reg_stage_write;
+  logic     [ RegOffsetWidth-1:0]                  reg_stage_offset;
+  logic     [   IndDataWidth-1:0]                  reg_stage_wdata;
+  logic                                            reg_offset_ok;
+  logic                                            reg_value_ok;
+  logic                                            reg_write_ok;
+  logic     [     IndexWidth-1:0]                  reg_output;
+  logic     [DrainCountWidth-1:0]                  disabled_boundaries;
+  logic                                            drained;
+
+  akm_slot_timer u_slot_timer (
+      .clk        (clk),
+      .rst        (rst),
+      .slot_cycle (slot_cycle),
+      .slot_number(slot_number),
+      .slot_last  (slot_last)
+  );
+
+  for (genvar im = 0; im < Modules; im++) begin : g_link
+    assign request_in[im]  = sched[im].request;
+    assign accept_in[im]   = sched[im].accept;
+    assign sched[im].grant = grant_drive[im];
+  end
+
+  // request capture
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      request_valid  <= '0;
+      request_output <= '0;
+    end else if (slot_cycle == SlotCycleWidth'(RequestCycle)) begin
+      for (int im = 0; im < Modules; im++) begin
+        request_valid[im] <= request_in[im].valid && (request_parity(
+            request_in[im]
+        ) == request_in[im].parity) && (int'(request_in[im].module_index) < Modules);
+        request_output[im] <= request_in[im].module_index;
+      end
+    end
+  end
+
+  // output arbiters LC(r,j)
+  always_comb begin
+    for (int output_index = 0; output_index < Modules; output_index++) begin
+      for (int im = 0; im < Modules; im++) begin
+        request_for_output[output_index][im] = request_valid[im]
+            && (int'(request_output[im]) == output_index);
+      end
+    end
+  end
+
+  for (genvar output_index = 0; output_index < Modules; output_index++) begin : g_output
+    logic [IndexWidth-1:0] unused_index;
+
+    akm_rr_arbiter #(
+        .Width(Modules)
+    ) u_output_arbiter (
+        .request    (request_for_output[output_index]),
+        .pointer    (pointer[output_index]),
+        .grant_valid(regular_pick_valid[output_index]),
+        .grant      (regular_pick[output_index]),
+        .grant_index(unused_index)
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      regular_grant    <= '0;
+      output_requested <= '0;
+    end else if (slot_cycle == SlotCycleWidth'(RequestCycle + 1)) begin
+      regular_grant    <= regular_pick;
+      output_requested <= regular_pick_valid;
+    end
+  end
+
+  // open grants
+  if (Scheme == int'(SchemeCrrdOg)) begin : g_open
+    im_mask_t [Modules-1:0] chain_out;
+    im_mask_t [Modules-1:0] open_pick;
+    im_mask_t               losing;
+    im_mask_t               available_split;
+    im_mask_t               regular_any;
+
+    always_comb begin
+      regular_any = '0;
+      for (int output_index = 0; output_index < Modules; output_index++) begin
+        regular_any = regular_any | regular_grant[output_index];
+      end
+    end
+
+    assign losing = request_valid & ~regular_any;
+
+    // Free outputs take losing requests in ascending j. The chain is cut into
+    // two registered halves to keep each under one cycle.
+    for (genvar output_index = 0; output_index < Modules; output_index++) begin : g_chain
+      im_mask_t                  chain_in;
+      im_mask_t                  free_request;
+      logic                      unused_valid;
+      logic     [IndexWidth-1:0] unused_index;
+
+      if (output_index == 0) begin : g_first
+        assign chain_in = losing;
+      end else if (output_index == OpenSplit) begin : g_split
+        assign chain_in = available_split;
+      end else begin : g_next
+        assign chain_in = chain_out[output_index-1];
+      end
+
+      assign free_request = output_requested[output_index] ? '0 : chain_in;
+
+      akm_rr_arbiter #(
+          .Width(Modules)
+      ) u_open_arbiter (
+          .request    (free_request),
+          .pointer    (pointer[output_index]),
+          .grant_valid(unused_valid),
+          .grant      (open_pick[output_index]),
+          .grant_index(unused_index)
+      );
+
+      assign chain_out[output_index] = chain_in & ~open_pick[output_index];
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        available_split <= '0;
+        open_grant      <= '0;
+      end else if (slot_cycle == SlotCycleWidth'(RequestCycle + 2)) begin
+        available_split <= chain_out[OpenSplit-1];
+        for (int output_index = 0; output_index < OpenSplit; output_index++) begin
+          open_grant[output_index] <= open_pick[output_index];
+        end
+      end else if (slot_cycle == SlotCycleWidth'(RequestCycle + 3)) begin
+        for (int output_index = OpenSplit; output_index < Modules; output_index++) begin
+          open_grant[output_index] <= open_pick[output_index];
+        end
+      end
+    end
+
+    always_comb begin
+      open_grant_next = open_grant;
+      for (int output_index = OpenSplit; output_index < Modules; output_index++) begin
+        open_grant_next[output_index] = open_pick[output_index];
+      end
+    end
+  end else begin : g_no_open
+    logic unused_requested;
+
+    assign open_grant       = '0;
+    assign open_grant_next  = '0;
+    assign unused_requested = ^output_requested;
+  end
+
+  // grant messages per IM
+  always_comb begin
+    for (int im = 0; im < Modules; im++) begin
+      grant_issue[im] = '0;
+      for (int output_index = 0; output_index < Modules; output_index++) begin
+        if (regular_grant[output_index][im]) begin
+          grant_issue[im].valid        = 1'b1;
+          grant_issue[im].open         = 1'b0;
+          grant_issue[im].module_index = ModuleWidth'(output_index);
+        end else if (open_grant_next[output_index][im]) begin
+          grant_issue[im].valid        = 1'b1;
+          grant_issue[im].open         = 1'b1;
+          grant_issue[im].module_index = ModuleWidth'(output_index);
+        end
+      end
+      grant_issue[im].parity = grant_parity(grant_issue[im]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      grant_drive  <= '0;
+      grant_issued <= '0;
+    end else if (slot_cycle == SlotCycleWidth'(GrantCycle - 1)) begin
+      grant_drive  <= grant_issue;
+      grant_issued <= grant_issue;
+    end else begin
+      grant_drive <= '0;
+    end
+  end
+
+  // parity and accept checks
+  always_comb begin
+    for (int im = 0; im < Modules; im++) begin
+      request_bad[im] = (request_parity(request_in[im]) != request_in[im].parity);
+      accept_bad[im]  = (accept_parity(accept_in[im]) != accept_in[im].parity);
+      if (!grant_issued[im].valid) begin
+        accept_match[im] = !accept_in[im].valid;
+      end else if (grant_issued[im].open && !accept_in[im].valid) begin
+        accept_match[im] = 1'b1;
+      end else begin
+        accept_match[im] = accept_in[im].valid
+            && (accept_in[im].open == grant_issued[im].open)
+            && (accept_in[im].module_index == grant_issued[im].module_index);
+      end
+    end
+  end
+
+  // events per link, requests below Modules and accepts above
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      link_event_valid <= '0;
+    end else begin
+      for (int im = 0; im < Modules; im++) begin
+        link_event_valid[im] <= (slot_cycle == SlotCycleWidth'(RequestCycle)) && request_bad[im];
+        link_event_valid[Modules+im] <= (slot_cycle == SlotCycleWidth'(AcceptCycle))
+            && (accept_bad[im] || !accept_match[im]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int im = 0; im < Modules; im++) begin
+      link_event_info[im].code <= EvRequestParity;
+      link_event_info[im].location <= Location;
+      link_event_info[im].detail <= EventDetailWidth'({
+        request_in[im].valid,
+        request_in[im].module_index,
+        request_in[im].parity,
+        4'b0,
+        ModuleWidth'(im)
+      });
+
+      link_event_info[Modules+im].code <= accept_bad[im] ? EvAcceptParity : EvAcceptMismatch;
+      link_event_info[Modules+im].location <= Location;
+      link_event_info[Modules+im].detail <= EventDetailWidth'({
+        grant_issued[im].valid,
+        grant_issued[im].open,
+        grant_issued[im].module_index,
+        accept_in[im].valid,
+        accept_in[im].open,
+        accept_in[im].module_index,
+        accept_in[im].parity,
+        1'b0,
+        ModuleWidth'(im)
+      });
+    end
+  end
+
+  akm_event_if link_events[EventSources] ();
+
+  for (genvar source = 0; source < EventSources; source++) begin : g_event
+    assign link_events[source].valid      = link_event_valid[source];
+    assign link_events[source].event_info = link_event_info[source];
+  end
+
+  akm_event_merge #(
+      .Sources(EventSources)
+  ) u_event_merge (
+      .clk     (clk),
+      .rst     (rst),
+      .sources (link_events),
+      .merged  (events),
+      .overflow(event_overflow)
+  );
+
+  // drained after two slot boundaries with the scheduler disabled
+  always_ff @(posedge clk) begin
+    if (rst || control.ctrl.sched_enable) begin
+      disabled_boundaries <= '0;
+    end else if (slot_last && !drained) begin
+      disabled_boundaries <= disabled_boundaries + 1'b1;
+    end
+  end
+
+  assign drained = (int'(disabled_boundaries) == DrainBoundaries);
+
+  // indirect access, answered two cycles after the request
+  assign reg_hit = regs.req_valid
+      && (regs.req_addr[15:12] == IndCentral)
+      && (int'(regs.req_addr[11:8]) == CentralIndex);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reg_stage_valid  <= 1'b0;
+      reg_stage_write  <= 1'b0;
+      reg_stage_offset <= '0;
+      reg_stage_wdata  <= '0;
+    end else begin
+      reg_stage_valid  <= reg_hit;
+      reg_stage_write  <= reg_hit && regs.req_write;
+      reg_stage_offset <= reg_hit ? regs.req_addr[RegOffsetWidth-1:0] : '0;
+      reg_stage_wdata  <= reg_hit ? regs.req_wdata : '0;
+    end
+  end
+
+  assign reg_offset_ok = (reg_stage_offset[RegOffsetWidth-1:ModuleWidth] == '0)
+      && (int'(reg_stage_offset[ModuleWidth-1:0]) < Modules);
+  assign reg_value_ok = (reg_stage_wdata < IndDataWidth'(Modules));
+  assign reg_write_ok = reg_stage_valid && reg_stage_write && reg_offset_ok && reg_value_ok && drained;
+  assign reg_output = IndexWidth'(reg_stage_offset[ModuleWidth-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      regs.rsp_valid <= 1'b0;
+      regs.rsp_error <= 1'b0;
+      regs.rsp_rdata <= '0;
+    end else begin
+      regs.rsp_valid <= reg_stage_valid;
+      regs.rsp_error <= reg_stage_valid && (!reg_offset_ok
+          || (reg_stage_write && (!drained || !reg_value_ok)));
+      regs.rsp_rdata <= (reg_stage_valid && !reg_stage_write && reg_offset_ok) ?
+          IndDataWidth'(pointer[reg_output]) : '0;
+    end
+  end
+
+  // pointers P_C(r,j) and crossbar configuration
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pointer    <= '0;
+      xbar.valid <= '0;
+      xbar.select <= '0;
+    end else begin
+      if (slot_cycle == SlotCycleWidth'(AcceptCycle)) begin
+        for (int output_index = 0; output_index < Modules; output_index++) begin
+          xbar.valid[output_index]  <= 1'b0;
+          xbar.select[output_index] <= '0;
+          for (int im = 0; im < Modules; im++) begin
+            if (regular_grant[output_index][im] || open_grant[output_index][im]) begin
+              xbar.valid[output_index]  <= 1'b1;
+              xbar.select[output_index] <= ModuleWidth'(im);
+            end
+            if (regular_grant[output_index][im]) begin
+              pointer[output_index] <= (im == Modules - 1) ? '0 : IndexWidth'(im + 1);
+            end
+          end
+        end
+      end
+      if (reg_write_ok) begin
+        pointer[reg_output] <= IndexWidth'(reg_stage_wdata);
+      end
+    end
+  end
+
+  logic unused_control;
+  assign unused_control = ^{slot_number, control.ctrl};
+
+endmodule
