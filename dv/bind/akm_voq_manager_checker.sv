@@ -1,0 +1,221 @@
+module akm_voq_manager_checker
+  import akm_pkg::*;
+#(
+    parameter  int Modules        = 8,
+    parameter  int Ports          = 8,
+    parameter  int Links          = 8,
+    parameter  int ModuleIndex    = 0,
+    parameter  int OccupancyWidth = 10,
+    parameter  int InflightWidth  = 2,
+    localparam int Queues         = Modules * Ports
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [SlotCycleWidth-1:0] slot_cycle,
+
+    input logic [Queues-1:0][OccupancyWidth-1:0] occupancy_count,
+    input logic [Queues-1:0][ InflightWidth-1:0] inflight_count,
+    input logic [Queues-1:0][   CreditWidth-1:0] credit_count,
+    input logic [Queues-1:0][   CreditWidth-1:0] arrival_count,
+    input logic [Queues-1:0]                     eligible,
+    input logic [Queues-1:0]                     lost_now,
+    input logic [Queues-1:0]                     open_now,
+    input logic [Queues-1:0]                     reserve_now,
+    input logic [Queues-1:0]                     dispatch_now,
+
+    input logic [ Links-1:0]               match_valid,
+    input logic [ Links-1:0][VoqWidth-1:0] match_voq,
+    input logic [Queues-1:0]               voq_matched,
+    input logic [ Links-1:0]               grant_ok,
+
+    input request_t [Links-1:0] request_message,
+    input grant_t   [Links-1:0] grant_message,
+    input accept_t  [Links-1:0] accept_message,
+
+    input logic [  Links-1:0]                              dispatch_request,
+    input logic [  Links-1:0][VoqWidth-1:0]                dispatch_queue,
+    input logic [Modules-1:0][   Links-1:0]                notice_valid,
+    input logic [Modules-1:0][   Links-1:0][PortWidth-1:0] notice_port,
+    input logic [Modules-1:0]                              notice_parity,
+
+    input logic                           event_valid,
+    input event_code_e                    event_code,
+    input logic                           req_valid,
+    input logic        [IndAddrWidth-1:0] req_addr,
+    input logic                           rsp_valid,
+    input logic                           rsp_error,
+    input logic        [IndDataWidth-1:0] rsp_rdata
+);
+
+  localparam int MaxInflight = 2;
+  localparam logic [SlotCycleWidth-1:0] LastCycle = SlotCycleWidth'(LastSlotCycle);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  function automatic logic [Links-1:0] match_hits(input logic [VoqWidth-1:0] v);
+    logic [Links-1:0] hits;
+    for (int r = 0; r < Links; r++) hits[r] = (match_voq[r] == v);
+    return hits;
+  endfunction
+
+  // counters in range
+  for (genvar v = 0; v < Queues; v++) begin : g_voq
+    a_occupancy_range :
+    assert property (occupancy_count[v] <= OccupancyWidth'(ImCellCapacity));
+    a_inflight_range :
+    assert property (inflight_count[v] <= InflightWidth'(MaxInflight));
+    a_inflight_within_occupancy :
+    assert property (OccupancyWidth'(inflight_count[v]) <= occupancy_count[v]);
+    a_credit_range :
+    assert property (credit_count[v] <= CreditWidth'(OmCellsPerPair));
+
+    // changes only where the schedule allows them
+    a_reserve_in_last_cycle :
+    assert property ((reserve_now[v] | open_now[v] | lost_now[v]) |-> slot_cycle == LastCycle);
+    a_dispatch_in_cycle_zero :
+    assert property (dispatch_now[v] |-> slot_cycle == SlotCycleWidth'(0));
+
+    // no dispatch beyond occupancy, no counter wrap
+    a_dispatch_holds_cell :
+    assert property (dispatch_now[v] |-> occupancy_count[v] != '0 && inflight_count[v] != '0);
+    a_lost_was_inflight :
+    assert property (lost_now[v] |-> inflight_count[v] != '0);
+    a_reserve_has_credit :
+    assert property ((reserve_now[v] | open_now[v]) |->
+        (int'(credit_count[v]) + int'(arrival_count[v]) + int'(lost_now[v]) >=
+         int'(reserve_now[v]) + int'(open_now[v])));
+
+    // matcher agreement in cycle 7
+    a_matched_consistent :
+    assert property (slot_cycle == LastCycle |-> voq_matched[v] == (|(match_valid & match_hits(
+        v
+    ))));
+    a_matched_eligible :
+    assert property (slot_cycle == LastCycle && voq_matched[v] |-> eligible[v]);
+
+    // the sample moves only at the slot boundary
+    a_sample_stable :
+    assert property (slot_cycle != LastCycle |=> $stable(eligible[v]));
+
+    c_dispatch :
+    cover property (dispatch_now[v]);
+  end
+
+  // one link per matched VOQ
+  for (genvar r = 0; r < Links; r++) begin : g_link
+    for (genvar other = r + 1; other < Links; other++) begin : g_other
+      a_match_unique :
+      assert property (slot_cycle == LastCycle && match_valid[r] && match_valid[other] |->
+          match_voq[r] != match_voq[other]);
+    end
+
+    // message cycles
+    a_request_cycle :
+    assert property (request_message[r] != '0 |-> slot_cycle == SlotCycleWidth'(RequestCycle));
+    a_grant_cycle :
+    assert property (grant_message[r].valid |-> slot_cycle == SlotCycleWidth'(GrantCycle));
+    a_accept_cycle :
+    assert property (accept_message[r] != '0 |-> slot_cycle == SlotCycleWidth'(AcceptCycle));
+    a_grant_ok_cycle :
+    assert property (grant_ok[r] |-> slot_cycle == LastCycle);
+    a_dispatch_cycle :
+    assert property (dispatch_request[r] |-> slot_cycle == SlotCycleWidth'(r));
+
+    // even parity
+    a_request_parity :
+    assert property (request_parity(request_message[r]) == request_message[r].parity);
+    a_accept_parity :
+    assert property (accept_parity(accept_message[r]) == accept_message[r].parity);
+
+    c_open_accept :
+    cover property (accept_message[r].valid && accept_message[r].open);
+  end
+
+  for (genvar j = 0; j < Modules; j++) begin : g_notice
+    a_notice_cycle :
+    assert property ({notice_valid[j], notice_port[j], notice_parity[j]} != '0 |->
+        slot_cycle == SlotCycleWidth'(0));
+    a_notice_parity :
+    assert property (^{notice_valid[j], notice_port[j], notice_parity[j]} == 1'b0);
+  end
+
+  // a VOQ is read at most once per data slot
+  logic [Queues-1:0] read_this_slot;
+
+  always_ff @(posedge clk) begin
+    if (rst || slot_cycle == LastCycle) read_this_slot <= '0;
+    else begin
+      for (int r = 0; r < Links; r++) begin
+        if (dispatch_request[r]) read_this_slot[dispatch_queue[r]] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < Links; r++) begin : g_read
+    a_dispatch_once :
+    assert property (dispatch_request[r] |-> int'(dispatch_queue[r]) < Queues &&
+        !read_this_slot[dispatch_queue[r]]);
+  end
+
+  // events
+  a_event_code :
+  assert property (event_valid |-> event_code == EvGrantParity || event_code == EvCreditParity);
+
+  // indirect answer two cycles after an addressed request
+  logic addressed;
+
+  assign addressed = req_valid && req_addr[15:12] == IndVoq && req_addr[11:8] == 4'(ModuleIndex);
+
+  a_answer_time :
+  assert property (addressed |-> ##2 rsp_valid);
+  a_answer_cause :
+  assert property (rsp_valid |-> $past(addressed, 2));
+  a_answer_idle :
+  assert property (!rsp_valid |-> !rsp_error && rsp_rdata == '0);
+
+endmodule
+
+bind akm_voq_manager akm_voq_manager_checker #(
+    .Modules       (Modules),
+    .Ports         (Ports),
+    .Links         (Links),
+    .ModuleIndex   (ModuleIndex),
+    .OccupancyWidth(OccupancyWidth),
+    .InflightWidth (InflightWidth)
+) u_voq_manager_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .slot_cycle      (slot_cycle),
+    .occupancy_count (occupancy_count),
+    .inflight_count  (inflight_count),
+    .credit_count    (credit_count),
+    .arrival_count   (arrival_count),
+    .eligible        (eligible),
+    .lost_now        (lost_now),
+    .open_now        (open_now),
+    .reserve_now     (reserve_now),
+    .dispatch_now    (dispatch_now),
+    .match_valid     (match.match_valid),
+    .match_voq       (match.match_voq),
+    .voq_matched     (match.voq_matched),
+    .grant_ok        (match.grant_ok),
+    .request_message (request_message),
+    .grant_message   (grant_message),
+    .accept_message  (accept_message),
+    .dispatch_request(dispatch_request),
+    .dispatch_queue  (dispatch_queue),
+    .notice_valid    (notice_valid),
+    .notice_port     (notice_port),
+    .notice_parity   (notice_parity),
+    .event_valid     (events.valid),
+    .event_code      (events.event_info.code),
+    .req_valid       (regs.req_valid),
+    .req_addr        (regs.req_addr),
+    .rsp_valid       (regs.rsp_valid),
+    .rsp_error       (regs.rsp_error),
+    .rsp_rdata       (regs.rsp_rdata)
+);
