@@ -143,7 +143,7 @@ module tb_model_examples;
     expect_links("CRRD-OG dispatch", 0, dispatch, 1'b0);
     dispatch = '{8, Idle, Idle};
     expect_links("CRRD-OG dispatch", 1, dispatch, 1'b0);
-    expect_equal("CRRD-OG open grant on LI(1,0)", 1, model.dispatch_open[1][0]);
+    expect_equal("CRRD-OG open grant on LI(1,0)", 1, int'(model.dispatch_open[1][0]));
     dispatch = '{7, Idle, Idle};
     expect_links("CRRD-OG dispatch", 2, dispatch, 1'b0);
     expect_equal("CRRD-OG P_C(0,0)", 1, model.central_pointer[0][0]);
@@ -155,7 +155,7 @@ module tb_model_examples;
 
     // the concurrent match of VOQ(1,8) loses its only cell and is dropped
     expect_equal("CRRD-OG concurrent match of IM 1 link 0", 8, model.match_queue[1][0]);
-    expect_equal("CRRD-OG concurrent match dropped", 1, model.match_dropped[1][0]);
+    expect_equal("CRRD-OG concurrent match dropped", 1, int'(model.match_dropped[1][0]));
 
     finish_slot();
     dispatch = '{Idle, Idle, Idle};
