@@ -427,13 +427,14 @@ The simulation models of the macros (``dv/sram``) have a task
 ``flip_bit(row, column)`` that inverts one stored bit at once. The flipped bit
 stays until the row is written again. Bank ``k`` of a buffer is
 ``gen_bank[k].u_ram`` below the buffer instance, and its macros are
-``gen_wide[0].u_macro`` (word bits 0 to 255) and ``gen_narrow[0].u_macro``
-(word bits from 256), with ``column`` counted from the macro's bit 0. For
-example, to flip data bit 70 of beat 3 of cell ``{1, 17}``:
+``gen_wide[0].gen_macro.u_macro`` (word bits 0 to 255) and
+``gen_narrow[0].gen_macro.u_macro`` (word bits from 256), with ``column``
+counted from the macro's bit 0. For example, data bit 70 of a beat is bit 6 of
+code word 1, which is word bit 78, so to flip it in beat 3 of cell ``{1, 17}``:
 
 .. code-block:: systemverilog
 
-   dut.gen_bank[7].u_ram.gen_wide[0].u_macro.flip_bit(17, 70);
+   dut.gen_bank[7].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(17, 78);
 
 Bits kept in the wrapper's flops have no hook.
 
