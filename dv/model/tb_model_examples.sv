@@ -178,7 +178,8 @@ module tb_model_examples;
     open_grant_example(4);
     open_grant_example(1);
     $display("examples: %0d checks, %0d failures", checks, failures);
-    if (failures > 0 || checks == 0) $error("examples: failed");
+    if (failures > 0 || checks == 0) $error("TEST FAILED");
+    else $display("TEST PASSED");
     $finish;
   end
 

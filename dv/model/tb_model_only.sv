@@ -172,8 +172,11 @@ module tb_model_only;
              peak_im_cells, peak_output_queue);
     $display("model only: delivered throughput %.2f%% of slot capacity (target %0d%%)",
              throughput, TargetPercent);
-    if (delivered == 0) $error("model only: no cell delivered");
-    if (throughput < TargetPercent) $error("model only: throughput below the target");
+    if (delivered == 0 || throughput < TargetPercent) begin
+      $error("TEST FAILED: delivered throughput below the target");
+    end else begin
+      $display("TEST PASSED");
+    end
     $finish;
   end
 
