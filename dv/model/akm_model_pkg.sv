@@ -85,6 +85,7 @@ package akm_model_pkg;
     longint open_grants_taken;
     longint dropped_matches;
     longint dispatched_cells;
+    int counter_errors;
 
     function new(int ports, int links, int modules, scheme_e scheme_select);
       n = ports;
@@ -137,6 +138,7 @@ package akm_model_pkg;
       open_grants_taken = 0;
       dropped_matches = 0;
       dispatched_cells = 0;
+      counter_errors = 0;
     endfunction
 
     // pointer preload, same spaces and indices as the indirect registers
@@ -154,7 +156,7 @@ package akm_model_pkg;
     endfunction
 
     function void configure(int iteration_count, bit enable);
-      iterations = iteration_count;
+      iterations   = iteration_count;
       sched_enable = enable;
     endfunction
 
@@ -207,6 +209,14 @@ package akm_model_pkg;
       for (int i = 0; i < k; i++) begin
         eligible[i] = '0;
         for (int v = 0; v < queues; v++) begin
+          if (inflight[i][v] < 0 || inflight[i][v] > 2 || inflight[i][v] > occupancy[i][v] ||
+              credits[i][v] < 0 || credits[i][v] > InitialCredits) begin
+            counter_errors++;
+            if (counter_errors <= 10) begin
+              $error("model: slot %0d IM %0d VOQ %0d occupancy %0d in flight %0d credits %0d",
+                     slot, i, v, occupancy[i][v], inflight[i][v], credits[i][v]);
+            end
+          end
           sample_cells[i][v] = occupancy[i][v] - inflight[i][v];
           sample_credits[i][v] = credits[i][v];
           eligible[i][v] = sched_enable && sample_cells[i][v] > 0 && credits[i][v] > 0;
@@ -221,7 +231,7 @@ package akm_model_pkg;
       bit link_matched[MaxLinks];
       available = eligible[i];
       for (int r = 0; r < m; r++) begin
-        link_matched[r] = 1'b0;
+        link_matched[r]   = 1'b0;
         match_queue[i][r] = Idle;
       end
 
@@ -415,7 +425,7 @@ package akm_model_pkg;
           end else begin
             link_pointer[i][r] = (v + 1) % queues;
           end
-          queue_pointer[i][v] = (r + 1) % m;
+          queue_pointer[i][v]   = (r + 1) % m;
           central_pointer[r][j] = (i + 1) % k;
         end
       end

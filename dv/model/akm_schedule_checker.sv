@@ -8,17 +8,17 @@ module akm_schedule_checker
     parameter scheme_e Scheme = SchemeCrrd,
     parameter int PrintLimit = 20
 ) (
-    input logic                                   clk,
-    input logic                                   rst,
-    input logic                                   check_enable,
-    input logic                                   sched_enable,
-    input logic [IterationWidth-1:0]              iterations_minus_one,
-    input logic [SlotCycleWidth-1:0]              slot_cycle,
-    input logic [K-1:0][N-1:0]                    admit_valid,
-    input logic [K-1:0][N-1:0][VoqWidth-1:0]      admit_voq,
-    input credit_msg_t [K*N-1:0]                  credit_message,
-    input logic [K-1:0][M-1:0]                    read_request,
-    input logic [K-1:0][M-1:0][VoqWidth-1:0]      read_queue
+    input logic                                                  clk,
+    input logic                                                  rst,
+    input logic                                                  check_enable,
+    input logic                                                  sched_enable,
+    input logic        [IterationWidth-1:0]                      iterations_minus_one,
+    input logic        [SlotCycleWidth-1:0]                      slot_cycle,
+    input logic        [             K-1:0][N-1:0]               admit_valid,
+    input logic        [             K-1:0][N-1:0][VoqWidth-1:0] admit_voq,
+    input credit_msg_t [           K*N-1:0]                      credit_message,
+    input logic        [             K-1:0][M-1:0]               read_request,
+    input logic        [             K-1:0][M-1:0][VoqWidth-1:0] read_queue
 );
 
   akm_dispatch_model model;
@@ -45,8 +45,7 @@ module akm_schedule_checker
     model.preload_matcher(module_index, kind, index, value);
   endtask
 
-  task automatic preload_central(input int central_index, input int output_module,
-                                 input int value);
+  task automatic preload_central(input int central_index, input int output_module, input int value);
     model.preload_central(central_index, output_module, value);
   endtask
 
@@ -103,8 +102,9 @@ module akm_schedule_checker
         for (int h = 0; h < N; h++) begin
           credit_msg_t message;
           message = credit_message[j*N+h];
-          if (message.valid && !message.reply && message.parity == credit_parity(message) &&
-              int'(message.source) < K) begin
+          if (message.valid && !message.reply && message.parity == credit_parity(
+                  message
+              ) && int'(message.source) < K) begin
             model.credit(int'(message.source), j, h, int'(message.count));
           end
         end
@@ -118,12 +118,13 @@ module akm_schedule_checker
   end
 
   function automatic void report();
-    $display("schedule: %0d link slots compared, %0d cells and %0d idle matched, %0d mismatches, %0d stray read requests, %0d cells admitted",
-             compared_slots, matched_cells, matched_idle, mismatches, stray_requests,
-             admitted_cells);
-    $display("schedule: model %0d regular grants, %0d lost requests, %0d open grants (%0d taken), %0d dropped matches",
-             model.regular_grants, model.lost_requests, model.open_grants,
-             model.open_grants_taken, model.dropped_matches);
+    $display(
+        "schedule: %0d link slots compared, %0d cells and %0d idle matched, %0d mismatches, %0d stray read requests, %0d cells admitted",
+        compared_slots, matched_cells, matched_idle, mismatches, stray_requests, admitted_cells);
+    $display(
+        "schedule: model %0d regular grants, %0d lost requests, %0d open grants (%0d taken), %0d dropped matches",
+        model.regular_grants, model.lost_requests, model.open_grants, model.open_grants_taken,
+        model.dropped_matches);
   endfunction
 
   final begin

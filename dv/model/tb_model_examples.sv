@@ -38,9 +38,9 @@ module tb_model_examples;
   function automatic void expect_links(string what, int module_index, int expected[Size],
                                        bit phase1);
     for (int r = 0; r < Size; r++) begin
-      expect_equal($sformatf("%s IM %0d link %0d", what, module_index, r), expected[r],
-                   phase1 ? model.match_queue[module_index][r] :
-                            model.dispatch_queue[module_index][r]);
+      expect_equal(
+          $sformatf("%s IM %0d link %0d", what, module_index, r), expected[r],
+          phase1 ? model.match_queue[module_index][r] : model.dispatch_queue[module_index][r]);
     end
   endfunction
 
@@ -168,7 +168,7 @@ module tb_model_examples;
   endtask
 
   initial begin
-    checks = 0;
+    checks   = 0;
     failures = 0;
     crrd_example(4);
     crrd_example(2);

@@ -23,25 +23,25 @@ module tb_model_only;
 
   akm_dispatch_model model;
 
-  cell_event_t output_queue[FabricPorts][$];
-  cell_event_t credit_queue[FabricPorts][$];
+  cell_event_t       output_queue      [FabricPorts] [$];
+  cell_event_t       credit_queue      [FabricPorts] [$];
 
-  int          load_percent;
-  int          warmup_slots;
-  int          measured_slots;
-  int          iterations;
-  scheme_e     scheme;
-  string       scheme_name;
-  int          seed;
+  int                load_percent;
+  int                warmup_slots;
+  int                measured_slots;
+  int                iterations;
+  scheme_e           scheme;
+  string             scheme_name;
+  int                seed;
 
-  longint      offered;
-  longint      refused;
-  longint      delivered;
-  longint      dispatched;
-  longint      cycle_count;
-  int          im_cells[Modules];
-  int          peak_im_cells;
-  int          peak_output_queue;
+  longint            offered;
+  longint            refused;
+  longint            delivered;
+  longint            dispatched;
+  longint            cycle_count;
+  int                im_cells          [    Modules];
+  int                peak_im_cells;
+  int                peak_output_queue;
 
   function automatic void admit_arrivals(int slot_cycle, bit measure);
     for (int i = 0; i < Modules; i++) begin
@@ -72,7 +72,7 @@ module tb_model_only;
       if (output_queue[port].size() == 0) continue;
       if (output_queue[port][0].cycle + EgressReadDelay > cycle_count) continue;
       credit_message.source = output_queue[port][0].source;
-      credit_message.cycle = cycle_count + CellBeats - 1 + CreditDelay;
+      credit_message.cycle  = cycle_count + CellBeats - 1 + CreditDelay;
       void'(output_queue[port].pop_front());
       credit_queue[port].push_back(credit_message);
       if (measure) delivered++;
@@ -122,8 +122,8 @@ module tb_model_only;
     if (!$value$plusargs("slots=%d", measured_slots)) measured_slots = 20000;
     if (!$value$plusargs("traffic_seed=%d", seed)) seed = 1;
     case (scheme_name)
-      "crrd": scheme = SchemeCrrd;
-      "cmsd": scheme = SchemeCmsd;
+      "crrd":   scheme = SchemeCrrd;
+      "cmsd":   scheme = SchemeCmsd;
       "crrdog": scheme = SchemeCrrdOg;
       default: begin
         $error("model only: unknown scheme %s", scheme_name);
@@ -161,17 +161,20 @@ module tb_model_only;
     throughput = 100.0 * delivered / (real'(FabricPorts) * measured_slots);
     dispatch_rate = 100.0 * dispatched / (real'(FabricPorts) * measured_slots);
     offered_load = 100.0 * offered / (real'(FabricPorts) * measured_slots);
-    $display("model only: scheme %s, %0d iterations, load %0d%%, %0d warm-up and %0d measured slots",
-             scheme_name, iterations, load_percent, warmup_slots, measured_slots);
-    $display("model only: offered %0d cells (%.2f%%), refused %0d, dispatched %.2f%%, delivered %0d cells",
-             offered, offered_load, refused, dispatch_rate, delivered);
-    $display("model only: %0d regular grants, %0d lost requests, %0d open grants (%0d taken), %0d dropped matches",
-             model.regular_grants, model.lost_requests, model.open_grants,
-             model.open_grants_taken, model.dropped_matches);
-    $display("model only: peak IM cells %0d, peak output queue %0d cells",
-             peak_im_cells, peak_output_queue);
-    $display("model only: delivered throughput %.2f%% of slot capacity (target %0d%%)",
-             throughput, TargetPercent);
+    $display(
+        "model only: scheme %s, %0d iterations, load %0d%%, %0d warm-up and %0d measured slots",
+        scheme_name, iterations, load_percent, warmup_slots, measured_slots);
+    $display(
+        "model only: offered %0d cells (%.2f%%), refused %0d, dispatched %.2f%%, delivered %0d cells",
+        offered, offered_load, refused, dispatch_rate, delivered);
+    $display(
+        "model only: %0d regular grants, %0d lost requests, %0d open grants (%0d taken), %0d dropped matches",
+        model.regular_grants, model.lost_requests, model.open_grants, model.open_grants_taken,
+        model.dropped_matches);
+    $display("model only: peak IM cells %0d, peak output queue %0d cells", peak_im_cells,
+             peak_output_queue);
+    $display("model only: delivered throughput %.2f%% of slot capacity (target %0d%%)", throughput,
+             TargetPercent);
     if (delivered == 0 || throughput < TargetPercent) begin
       $error("TEST FAILED: delivered throughput below the target");
     end else begin
