@@ -1,0 +1,327 @@
+module akm_dispatch_matcher_checker
+  import akm_pkg::*;
+#(
+    parameter  int Modules          = 8,
+    parameter  int Ports            = 8,
+    parameter  int Links            = 8,
+    parameter  int ModuleIndex      = 0,
+    parameter  int Scheme           = 0,
+    localparam int Queues           = Modules * Ports,
+    localparam int QueueIndexWidth  = (Queues > 1) ? $clog2(Queues) : 1,
+    localparam int LinkIndexWidth   = (Links > 1) ? $clog2(Links) : 1,
+    localparam int GroupIndexWidth  = (Modules > 1) ? $clog2(Modules) : 1,
+    localparam int MemberIndexWidth = (Ports > 1) ? $clog2(Ports) : 1,
+    localparam bit MasterSlave      = (Scheme == int'(SchemeCmsd)),
+    localparam int LinkPointerWidth = MasterSlave ? GroupIndexWidth : QueueIndexWidth
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [SlotCycleWidth-1:0] slot_cycle,
+
+    input logic [Queues-1:0]               eligible,
+    input logic [ Links-1:0]               link_enable,
+    input logic [ Links-1:0]               match_valid,
+    input logic [ Links-1:0][VoqWidth-1:0] match_voq,
+    input logic [Queues-1:0]               voq_matched,
+    input logic [ Links-1:0]               grant_ok,
+    input logic [ Links-1:0][VoqWidth-1:0] grant_voq,
+
+    input logic sched_enable,
+
+    input logic                    req_valid,
+    input logic                    req_write,
+    input logic [IndAddrWidth-1:0] req_addr,
+    input logic [IndDataWidth-1:0] req_wdata,
+    input logic                    rsp_valid,
+    input logic [IndDataWidth-1:0] rsp_rdata,
+    input logic                    rsp_error,
+
+    input logic [Links-1:0][LinkPointerWidth-1:0] link_pointer,
+    input logic [Queues-1:0][LinkIndexWidth-1:0] voq_pointer,
+    input logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_pointer
+);
+
+  localparam logic [SlotCycleWidth-1:0] LastCycle = SlotCycleWidth'(LastSlotCycle);
+  localparam int LinkPointerRange = MasterSlave ? Modules : Queues;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // request pipeline of the indirect access
+  typedef struct packed {
+    logic                    valid;
+    logic                    write;
+    logic [1:0]              kind;
+    logic [5:0]              index;
+    logic [IndDataWidth-1:0] data;
+  } access_t;
+
+  access_t request_now;
+  access_t request_first;
+  access_t request_second;
+  logic    addressed;
+
+  assign addressed = req_valid && req_addr[15:12] == IndMatcher
+      && req_addr[11:8] == 4'(ModuleIndex);
+
+  always_comb begin
+    request_now.valid = addressed;
+    request_now.write = req_write;
+    request_now.kind  = req_addr[7:6];
+    request_now.index = req_addr[5:0];
+    request_now.data  = req_wdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      request_first  <= '0;
+      request_second <= '0;
+    end else begin
+      request_first  <= request_now;
+      request_second <= request_first;
+    end
+  end
+
+  // drain rule: two complete slots with the scheduler off
+  int   clean_slots;
+  logic slot_clean;
+  logic drained_at_first;
+  logic drained_at_second;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      clean_slots <= 0;
+      slot_clean  <= 1'b0;
+    end else if (slot_cycle == LastCycle) begin
+      clean_slots <= (slot_clean && !sched_enable) ? clean_slots + 1 : 0;
+      slot_clean  <= 1'b1;
+    end else if (sched_enable) begin
+      clean_slots <= 0;
+      slot_clean  <= 1'b0;
+    end
+  end
+
+  assign drained_at_first = clean_slots >= 2 && !sched_enable;
+
+  always_ff @(posedge clk) begin
+    if (rst) drained_at_second <= 1'b0;
+    else drained_at_second <= drained_at_first;
+  end
+
+  function automatic logic index_in_range(input logic [1:0] kind, input logic [5:0] index);
+    case (kind)
+      2'd0: return int'(index) < Links;
+      2'd1: return int'(index) < Queues;
+      2'd2: return MasterSlave && int'(index[5:3]) < Modules && int'(index[2:0]) < Links;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic value_in_range(input logic [1:0] kind,
+                                          input logic [IndDataWidth-1:0] data);
+    case (kind)
+      2'd0: return data < IndDataWidth'(LinkPointerRange);
+      2'd1: return data < IndDataWidth'(Links);
+      2'd2: return data < IndDataWidth'(Ports);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  logic second_index_ok;
+  logic second_value_ok;
+
+  assign second_index_ok = index_in_range(request_second.kind, request_second.index);
+  assign second_value_ok = value_in_range(request_second.kind, request_second.data);
+
+  logic write_taken;
+
+  assign write_taken = rsp_valid && request_second.write && !rsp_error;
+
+  // answer timing and outcome
+  a_answer_time :
+  assert property (addressed |-> ##2 rsp_valid);
+  a_answer_cause :
+  assert property (rsp_valid |-> request_second.valid);
+  a_answer_idle :
+  assert property (!rsp_valid |-> !rsp_error && rsp_rdata == '0);
+  a_answer_index_error :
+  assert property (rsp_valid && !second_index_ok |-> rsp_error);
+  a_write_refused_early :
+  assert property (rsp_valid && request_second.write && !drained_at_second |-> rsp_error);
+  a_write_taken_when_legal :
+  assert property (rsp_valid && request_second.write && drained_at_second
+      && second_index_ok && second_value_ok |-> !rsp_error);
+  a_write_value_error :
+  assert property (rsp_valid && request_second.write && !second_value_ok |-> rsp_error);
+  a_read_taken :
+  assert property (rsp_valid && !request_second.write && second_index_ok |-> !rsp_error);
+  a_write_no_data :
+  assert property (rsp_valid && request_second.write |-> rsp_rdata == '0);
+
+  // the VOQ manager reports no grant once the matcher is drained
+  a_no_grant_when_drained :
+  assert property (drained_at_first |-> grant_ok == '0);
+
+  // pointers in range
+  for (genvar r = 0; r < Links; r++) begin : g_link_range
+    a_link_pointer_range :
+    assert property (int'(link_pointer[r]) < LinkPointerRange);
+  end
+
+  for (genvar v = 0; v < Queues; v++) begin : g_voq_range
+    a_voq_pointer_range :
+    assert property (int'(voq_pointer[v]) < Links);
+  end
+
+  for (genvar j = 0; j < Modules; j++) begin : g_slave_range
+    for (genvar r = 0; r < Links; r++) begin : g_link
+      a_slave_pointer_range :
+      assert property (MasterSlave ? int'(slave_pointer[j][r]) < Ports : slave_pointer[j][r] == '0);
+    end
+  end
+
+  // pointer moves: boundary update on grant_ok, or a taken write
+  logic [Links-1:0][LinkPointerWidth-1:0] link_expected;
+  logic [Queues-1:0][LinkIndexWidth-1:0] voq_expected;
+  logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_expected;
+  logic started;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      started        <= 1'b0;
+      link_expected  <= '0;
+      voq_expected   <= '0;
+      slave_expected <= '0;
+    end else begin
+      started        <= 1'b1;
+      link_expected  <= link_pointer;
+      voq_expected   <= voq_pointer;
+      slave_expected <= slave_pointer;
+      if (slot_cycle == LastCycle) begin
+        for (int r = 0; r < Links; r++) begin
+          if (grant_ok[r]) begin
+            automatic int v = int'(grant_voq[r]);
+            automatic int j = v % Modules;
+            automatic int h = v / Modules;
+            if (MasterSlave) begin
+              link_expected[r]     <= LinkPointerWidth'((j + 1) % Modules);
+              slave_expected[j][r] <= MemberIndexWidth'((h + 1) % Ports);
+            end else begin
+              link_expected[r] <= LinkPointerWidth'((v + 1) % Queues);
+            end
+            voq_expected[v] <= LinkIndexWidth'((r + 1) % Links);
+          end
+        end
+      end
+    end
+  end
+
+  logic [Links-1:0][LinkPointerWidth-1:0] link_written;
+  logic [Queues-1:0][LinkIndexWidth-1:0] voq_written;
+  logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_written;
+
+  always_comb begin
+    link_written  = link_expected;
+    voq_written   = voq_expected;
+    slave_written = slave_expected;
+    if (write_taken) begin
+      case (request_second.kind)
+        2'd0: link_written[request_second.index] = LinkPointerWidth'(request_second.data);
+        2'd1: voq_written[request_second.index] = LinkIndexWidth'(request_second.data);
+        2'd2: begin
+          slave_written[request_second.index[5:3]][request_second.index[2:0]] =
+              MemberIndexWidth'(request_second.data);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  a_write_when_drained :
+  assert property (write_taken |-> drained_at_second);
+  a_link_pointer_moves :
+  assert property (started |-> link_pointer == link_written);
+  a_voq_pointer_moves :
+  assert property (started |-> voq_pointer == voq_written);
+  a_slave_pointer_moves :
+  assert property (started |-> slave_pointer == slave_written);
+
+  // reported grants name distinct VOQs inside the IM
+  for (genvar r = 0; r < Links; r++) begin : g_grant
+    a_grant_voq_range :
+    assert property (slot_cycle == LastCycle && grant_ok[r] |-> int'(grant_voq[r]) < Queues);
+    for (genvar other = r + 1; other < Links; other++) begin : g_other
+      a_grant_voq_distinct :
+      assert property (slot_cycle == LastCycle && grant_ok[r] && grant_ok[other] |->
+          grant_voq[r] != grant_voq[other]);
+    end
+  end
+
+  // the slot sample and the link mask hold through the slot
+  a_eligible_stable :
+  assert property (slot_cycle != LastCycle |=> $stable(eligible));
+  a_link_enable_stable :
+  assert property (slot_cycle != LastCycle |=> $stable(link_enable));
+
+  // final matching in cycle 7
+  for (genvar r = 0; r < Links; r++) begin : g_match
+    a_match_enabled_link :
+    assert property (slot_cycle == LastCycle && match_valid[r] |-> link_enable[r]);
+    a_match_eligible_voq :
+    assert property (slot_cycle == LastCycle && match_valid[r] |->
+        int'(match_voq[r]) < Queues && eligible[QueueIndexWidth'(match_voq[r])]
+        && voq_matched[QueueIndexWidth'(match_voq[r])]);
+    for (genvar other = r + 1; other < Links; other++) begin : g_other
+      a_match_one_link_per_voq :
+      assert property (slot_cycle == LastCycle && match_valid[r] && match_valid[other] |->
+          match_voq[r] != match_voq[other]);
+    end
+
+    c_match :
+    cover property (slot_cycle == LastCycle && match_valid[r]);
+  end
+
+  a_match_counts_agree :
+  assert property (slot_cycle == LastCycle |-> $countones(voq_matched) == $countones(match_valid));
+
+  c_full_match :
+  cover property (slot_cycle == LastCycle && match_valid == link_enable && link_enable != '0);
+  c_write_taken :
+  cover property (write_taken);
+  c_write_refused :
+  cover property (rsp_valid && request_second.write && rsp_error);
+
+endmodule
+
+bind akm_dispatch_matcher akm_dispatch_matcher_checker #(
+    .Modules    (Modules),
+    .Ports      (Ports),
+    .Links      (Links),
+    .ModuleIndex(ModuleIndex),
+    .Scheme     (Scheme)
+) u_dispatch_matcher_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .slot_cycle   (slot_cycle),
+    .eligible     (match.eligible),
+    .link_enable  (match.link_enable),
+    .match_valid  (match.match_valid),
+    .match_voq    (match.match_voq),
+    .voq_matched  (match.voq_matched),
+    .grant_ok     (match.grant_ok),
+    .grant_voq    (match.grant_voq),
+    .sched_enable (control.ctrl.sched_enable),
+    .req_valid    (regs.req_valid),
+    .req_write    (regs.req_write),
+    .req_addr     (regs.req_addr),
+    .req_wdata    (regs.req_wdata),
+    .rsp_valid    (regs.rsp_valid),
+    .rsp_rdata    (regs.rsp_rdata),
+    .rsp_error    (regs.rsp_error),
+    .link_pointer (link_pointer),
+    .voq_pointer  (voq_pointer),
+    .slave_pointer(slave_pointer)
+);
