@@ -181,7 +181,10 @@ Each figure was measured with::
 
 with ``scheme`` set to ``crrd``, ``cmsd`` or ``crrdog``. A run takes about
 2 seconds. The ``load``, ``iterations``, ``warmup``, ``slots`` and
-``traffic_seed`` plusargs change the traffic.
+``traffic_seed`` plusargs change the traffic, and ``ports``, ``links`` and
+``modules`` set ``N``, ``M`` and ``K``. At the layout size
+(``N = M = K = 4``, same load and slots) the three builds deliver 76.71%
+(CRRD), 71.40% (CMSD) and 95.06% (CRRD-OG).
 
 At 80% and 90% load the same runs deliver 71.65% and 71.81% (CRRD) and
 73.30% and 76.19% (CMSD), so both builds saturate below the offered load and

@@ -2,10 +2,7 @@ module tb_model_only;
   import akm_pkg::*;
   import akm_model_pkg::*;
 
-  localparam int Ports = 8;
-  localparam int Links = 8;
-  localparam int Modules = 8;
-  localparam int FabricPorts = Ports * Modules;
+  localparam int MaxFabricPorts = MaxModules * MaxPorts;
   localparam int VoqLimit = 128;
   localparam int TargetPercent = 94;
 
@@ -23,9 +20,13 @@ module tb_model_only;
 
   akm_dispatch_model model;
 
-  cell_event_t       output_queue      [FabricPorts] [$];
-  cell_event_t       credit_queue      [FabricPorts] [$];
+  cell_event_t       output_queue      [MaxFabricPorts] [$];
+  cell_event_t       credit_queue      [MaxFabricPorts] [$];
 
+  int                ports;
+  int                links;
+  int                modules;
+  int                fabric_ports;
   int                load_percent;
   int                warmup_slots;
   int                measured_slots;
@@ -39,19 +40,20 @@ module tb_model_only;
   longint            delivered;
   longint            dispatched;
   longint            cycle_count;
-  int                im_cells          [    Modules];
+  int                im_cells          [    MaxModules];
   int                peak_im_cells;
   int                peak_output_queue;
 
   function automatic void admit_arrivals(int slot_cycle, bit measure);
-    for (int i = 0; i < Modules; i++) begin
+    if (slot_cycle >= ports) return;
+    for (int i = 0; i < modules; i++) begin
       int h;
       int destination;
       int queue;
       h = slot_cycle;
       if ($urandom_range(99) >= load_percent) continue;
-      destination = $urandom_range(FabricPorts - 1);
-      queue = (destination % Ports) * Modules + destination / Ports;
+      destination = $urandom_range(fabric_ports - 1);
+      queue = (destination % ports) * modules + destination / ports;
       if (measure) offered++;
       if (im_cells[i] >= ImCellCapacity || model.occupancy[i][queue] >= VoqLimit) begin
         if (measure) refused++;
@@ -65,10 +67,11 @@ module tb_model_only;
 
   // egress reader of port h starts one cell per slot at its own phase
   function automatic void serve_outputs(int slot_cycle, bit measure);
-    for (int j = 0; j < Modules; j++) begin
+    if (slot_cycle >= ports) return;
+    for (int j = 0; j < modules; j++) begin
       int port;
       cell_event_t credit_message;
-      port = j * Ports + slot_cycle;
+      port = j * ports + slot_cycle;
       if (output_queue[port].size() == 0) continue;
       if (output_queue[port][0].cycle + EgressReadDelay > cycle_count) continue;
       credit_message.source = output_queue[port][0].source;
@@ -80,24 +83,24 @@ module tb_model_only;
   endfunction
 
   function automatic void send_credits();
-    for (int port = 0; port < FabricPorts; port++) begin
+    for (int port = 0; port < fabric_ports; port++) begin
       if (credit_queue[port].size() == 0) continue;
       if (credit_queue[port][0].cycle != cycle_count) continue;
-      model.credit(credit_queue[port][0].source, port / Ports, port % Ports, 1);
+      model.credit(credit_queue[port][0].source, port / ports, port % ports, 1);
       void'(credit_queue[port].pop_front());
     end
   endfunction
 
   // cells of the data slot that starts after this edge
   function automatic void collect_dispatch(bit measure);
-    for (int i = 0; i < Modules; i++) begin
-      for (int r = 0; r < Links; r++) begin
+    for (int i = 0; i < modules; i++) begin
+      for (int r = 0; r < links; r++) begin
         int v;
         int port;
         cell_event_t arrival;
         v = model.dispatch_queue[i][r];
         if (v == Idle) continue;
-        port = (v % Modules) * Ports + v / Modules;
+        port = (v % modules) * ports + v / modules;
         arrival.source = i;
         arrival.cycle = cycle_count + 1 + r + OmWriteDelay;
         output_queue[port].push_back(arrival);
@@ -116,6 +119,10 @@ module tb_model_only;
     real offered_load;
 
     if (!$value$plusargs("scheme=%s", scheme_name)) scheme_name = "crrd";
+    if (!$value$plusargs("ports=%d", ports)) ports = MaxPorts;
+    if (!$value$plusargs("links=%d", links)) links = MaxLinks;
+    if (!$value$plusargs("modules=%d", modules)) modules = MaxModules;
+    fabric_ports = ports * modules;
     if (!$value$plusargs("load=%d", load_percent)) load_percent = 95;
     if (!$value$plusargs("iterations=%d", iterations)) iterations = 4;
     if (!$value$plusargs("warmup=%d", warmup_slots)) warmup_slots = 2000;
@@ -132,9 +139,9 @@ module tb_model_only;
     endcase
     void'($urandom(seed));
 
-    model = new(Ports, Links, Modules, scheme);
+    model = new(ports, links, modules, scheme);
     model.configure(iterations, 1'b1);
-    for (int i = 0; i < Modules; i++) im_cells[i] = 0;
+    for (int i = 0; i < modules; i++) im_cells[i] = 0;
     offered = 0;
     refused = 0;
     delivered = 0;
@@ -158,12 +165,12 @@ module tb_model_only;
       end
     end
 
-    throughput = 100.0 * delivered / (real'(FabricPorts) * measured_slots);
-    dispatch_rate = 100.0 * dispatched / (real'(FabricPorts) * measured_slots);
-    offered_load = 100.0 * offered / (real'(FabricPorts) * measured_slots);
-    $display(
-        "model only: scheme %s, %0d iterations, load %0d%%, %0d warm-up and %0d measured slots",
-        scheme_name, iterations, load_percent, warmup_slots, measured_slots);
+    throughput = 100.0 * delivered / (real'(fabric_ports) * measured_slots);
+    dispatch_rate = 100.0 * dispatched / (real'(fabric_ports) * measured_slots);
+    offered_load = 100.0 * offered / (real'(fabric_ports) * measured_slots);
+    $display("model only: N=%0d M=%0d K=%0d, scheme %s, %0d iterations, load %0d%%", ports, links,
+             modules, scheme_name, iterations, load_percent);
+    $display("model only: %0d warm-up and %0d measured slots", warmup_slots, measured_slots);
     $display(
         "model only: offered %0d cells (%.2f%%), refused %0d, dispatched %.2f%%, delivered %0d cells",
         offered, offered_load, refused, dispatch_rate, delivered);
