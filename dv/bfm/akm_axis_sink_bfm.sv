@@ -1,0 +1,64 @@
+module akm_axis_sink_bfm
+  import akm_pkg::*;
+  import akm_cell_pkg::*;
+#(
+    parameter int Port = 0
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  longint                 cycle,
+    input  logic                   tvalid,
+    output logic                   tready,
+    input  logic                   tlast,
+    input  logic                   tuser,
+    input  logic   [BeatWidth-1:0] tdata
+);
+
+  akm_sink_control control = new();
+
+  cell_t           collected;
+  int              beat_count;
+  longint          first_cycle;
+
+  function automatic logic next_ready();
+    case (control.mode)
+      ReadyAlways: return 1'b1;
+      ReadyRandom: return int'($urandom_range(99)) < control.ready_percent;
+      default:     return 1'b0;
+    endcase
+  endfunction
+
+  initial begin
+    akm_rx_cell item;
+    tready = 1'b0;
+    beat_count = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        beat_count = 0;
+        tready <= 1'b0;
+      end else begin
+        if (tvalid && tready) begin
+          if (beat_count == 0) first_cycle = cycle;
+          if (beat_count < CellBeats) collected[BeatWidth*beat_count+:BeatWidth] = tdata;
+          beat_count++;
+          control.beats++;
+          if (tlast) begin
+            item = new();
+            item.data = collected;
+            item.beats = beat_count;
+            item.tuser = tuser;
+            item.egress_port = Port;
+            item.first_cycle = first_cycle;
+            item.last_cycle = cycle;
+            control.received.push_back(item);
+            control.cells++;
+            beat_count = 0;
+          end
+        end
+        tready <= next_ready();
+      end
+    end
+  end
+
+endmodule

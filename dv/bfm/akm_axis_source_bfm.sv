@@ -1,0 +1,78 @@
+module akm_axis_source_bfm
+  import akm_pkg::*;
+  import akm_cell_pkg::*;
+#(
+    parameter int Port = 0
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  longint                 cycle,
+    output logic                   tvalid,
+    input  logic                   tready,
+    output logic                   tlast,
+    output logic   [BeatWidth-1:0] tdata
+);
+
+  akm_source_control control = new();
+
+  // present one beat and wait for its handshake
+  task automatic drive_beat(input beat_t data, input logic last, output bit done);
+    while (control.gap_percent > 0 && int'($urandom_range(
+        99
+    )) < control.gap_percent && !control.abort_request) begin
+      tvalid <= 1'b0;
+      @(posedge clk);
+    end
+    tvalid <= 1'b1;
+    tdata  <= data;
+    tlast  <= last;
+    @(posedge clk);
+    while (!tready && !control.abort_request) @(posedge clk);
+    done = !control.abort_request;
+  endtask
+
+  // a framing fault ends the cell early with tlast
+  task automatic send_cell(input akm_cell item);
+    int beats;
+    bit done;
+    beats = (item.fault == FaultFraming) ? item.framing_beats : CellBeats;
+    for (int b = 0; b < beats; b++) begin
+      drive_beat(beat_of(item.data, b), b == beats - 1, done);
+      if (!done) break;
+      if (b == 0) item.first_cycle = cycle;
+      if (b == beats - 1) begin
+        item.last_cycle = cycle;
+        item.sent = 1;
+        control.cells_sent++;
+        control.completed.push_back(item);
+      end
+    end
+    tvalid <= 1'b0;
+    tlast  <= 1'b0;
+  endtask
+
+  // drop the cell in progress and everything queued
+  task automatic abort();
+    control.pending.delete();
+    control.abort_request = 1;
+    @(posedge clk);
+    while (control.busy) @(posedge clk);
+    control.abort_request = 0;
+  endtask
+
+  initial begin
+    tvalid = 1'b0;
+    tlast  = 1'b0;
+    tdata  = '0;
+    forever begin
+      if (control.pending.size() == 0 || control.abort_request) begin
+        @(posedge clk);
+      end else begin
+        control.busy = 1;
+        send_cell(control.pending.pop_front());
+        control.busy = 0;
+      end
+    end
+  end
+
+endmodule
