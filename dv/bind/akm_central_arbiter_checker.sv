@@ -1,0 +1,236 @@
+module akm_central_arbiter_checker
+  import akm_pkg::*;
+#(
+    parameter  int Modules      = 8,
+    parameter  int CentralIndex = 0,
+    parameter  int Scheme       = 0,
+    localparam int IndexWidth   = (Modules > 1) ? $clog2(Modules) : 1
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [SlotCycleWidth-1:0] slot_cycle,
+
+    input request_t [Modules-1:0]                  request_in,
+    input grant_t   [Modules-1:0]                  grant_drive,
+    input logic     [Modules-1:0]                  request_valid,
+    input logic     [Modules-1:0][ModuleWidth-1:0] request_output,
+    input logic     [Modules-1:0][ IndexWidth-1:0] pointer,
+
+    input logic [Modules-1:0]                  xbar_valid,
+    input logic [Modules-1:0][ModuleWidth-1:0] xbar_select,
+
+    input logic sched_enable,
+
+    input logic                    req_valid,
+    input logic [IndAddrWidth-1:0] req_addr,
+    input logic                    req_write,
+    input logic                    rsp_valid,
+    input logic [IndDataWidth-1:0] rsp_rdata,
+    input logic                    rsp_error
+);
+
+  localparam logic [SlotCycleWidth-1:0] GrantAt = SlotCycleWidth'(GrantCycle);
+  localparam logic [SlotCycleWidth-1:0] AcceptAt = SlotCycleWidth'(AcceptCycle);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // reference output arbiters, written from the matching rules
+  logic [Modules-1:0]                  expected_valid;
+  logic [Modules-1:0]                  expected_open;
+  logic [Modules-1:0][ModuleWidth-1:0] expected_output;
+  logic [Modules-1:0]                  expected_xbar_valid;
+  logic [Modules-1:0][ModuleWidth-1:0] expected_xbar_select;
+  logic [Modules-1:0]                  expected_move;
+  logic [Modules-1:0][ IndexWidth-1:0] expected_pointer;
+
+  always_comb begin
+    logic [Modules-1:0] requested;
+    logic [Modules-1:0] open_taken;
+    expected_valid  = '0;
+    expected_open   = '0;
+    expected_output = '0;
+    requested       = '0;
+    for (int j = 0; j < Modules; j++) begin
+      for (int step = 0; step < Modules; step++) begin
+        automatic int i = (int'(pointer[j]) + step) % Modules;
+        if (!requested[j] && request_valid[i] && int'(request_output[i]) == j) begin
+          requested[j]       = 1'b1;
+          expected_valid[i]  = 1'b1;
+          expected_output[i] = ModuleWidth'(j);
+        end
+      end
+    end
+    if (Scheme == int'(SchemeCrrdOg)) begin
+      open_taken = '0;
+      for (int j = 0; j < Modules; j++) begin
+        if (!requested[j]) begin
+          for (int step = 0; step < Modules; step++) begin
+            automatic int i = (int'(pointer[j]) + step) % Modules;
+            if (!open_taken[j] && request_valid[i] && !expected_valid[i]) begin
+              open_taken[j]      = 1'b1;
+              expected_valid[i]  = 1'b1;
+              expected_open[i]   = 1'b1;
+              expected_output[i] = ModuleWidth'(j);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // expectations held from the grant cycle to the slot boundary
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      expected_xbar_valid  <= '0;
+      expected_xbar_select <= '0;
+      expected_move        <= '0;
+      expected_pointer     <= '0;
+    end else if (slot_cycle == GrantAt) begin
+      expected_xbar_valid  <= '0;
+      expected_xbar_select <= '0;
+      expected_move        <= '0;
+      expected_pointer     <= '0;
+      for (int i = 0; i < Modules; i++) begin
+        if (grant_drive[i].valid) begin
+          expected_xbar_valid[grant_drive[i].module_index]  <= 1'b1;
+          expected_xbar_select[grant_drive[i].module_index] <= ModuleWidth'(i);
+          if (!grant_drive[i].open) begin
+            expected_move[grant_drive[i].module_index] <= 1'b1;
+            expected_pointer[grant_drive[i].module_index] <= (i == Modules - 1) ? '0 : IndexWidth'(i + 1);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < Modules; i++) begin : g_im
+    a_grant_only_in_cycle :
+    assert property (slot_cycle != GrantAt |-> grant_drive[i] == '0);
+
+    a_grant_parity :
+    assert property (grant_parity(grant_drive[i]) == grant_drive[i].parity);
+
+    a_grant_matches_reference :
+    assert property (slot_cycle == GrantAt |->
+        grant_drive[i].valid == expected_valid[i]
+        && (!expected_valid[i] || (grant_drive[i].open == expected_open[i]
+            && grant_drive[i].module_index == expected_output[i])));
+
+    a_grant_output_range :
+    assert property (grant_drive[i].valid |-> int'(grant_drive[i].module_index) < Modules);
+
+    c_regular_grant :
+    cover property (slot_cycle == GrantAt && grant_drive[i].valid && !grant_drive[i].open);
+    c_open_grant :
+    cover property (slot_cycle == GrantAt && grant_drive[i].open);
+    c_bad_request :
+    cover property (slot_cycle == '0 && request_parity(request_in[i]) != request_in[i].parity);
+  end
+
+  for (genvar j = 0; j < Modules; j++) begin : g_output
+    a_pointer_range :
+    assert property (int'(pointer[j]) < Modules);
+
+    a_select_range :
+    assert property (xbar_valid[j] |-> int'(xbar_select[j]) < Modules);
+  end
+
+  a_no_open_without_scheme :
+  assert property (Scheme != int'(SchemeCrrdOg) |-> !(|expected_open));
+
+  // pointers and the crossbar configuration move only at the slot boundary
+  a_xbar_changes_at_boundary :
+  assert property (!$stable(xbar_valid) || !$stable(xbar_select) |-> $past(slot_cycle) == AcceptAt);
+
+  a_xbar_follows_grants :
+  assert property ($past(
+      slot_cycle
+  ) == AcceptAt && !$past(
+      rst
+  ) |-> xbar_valid == expected_xbar_valid &&
+      (xbar_select & expected_xbar_select) == expected_xbar_select);
+
+  a_pointer_moves_at_boundary :
+  assert property (!$stable(
+      pointer
+  ) |-> $past(
+      slot_cycle
+  ) == AcceptAt || ($past(
+      req_valid, 2
+  ) && $past(
+      req_write, 2
+  )));
+
+  for (genvar j = 0; j < Modules; j++) begin : g_pointer
+    a_pointer_follows_grants :
+    assert property ($past(
+        slot_cycle
+    ) == AcceptAt && !$past(
+        rst
+    ) && !($past(
+        req_valid, 2
+    ) && $past(
+        req_write, 2
+    )) |-> pointer[j] == (expected_move[j] ? expected_pointer[j] : $past(
+        pointer[j]
+    )));
+  end
+
+  // indirect access answers exactly two cycles after its request
+  logic addressed;
+  logic drained;
+  int   disabled_slots;
+
+  assign addressed = req_valid && req_addr[15:12] == IndCentral
+      && int'(req_addr[11:8]) == CentralIndex;
+
+  always_ff @(posedge clk) begin
+    if (rst || sched_enable) disabled_slots <= 0;
+    else if (slot_cycle == AcceptAt && disabled_slots < 2) disabled_slots <= disabled_slots + 1;
+  end
+
+  assign drained = (disabled_slots == 2);
+
+  a_response_timing :
+  assert property (rsp_valid == $past(addressed, 2));
+
+  a_quiet_when_not_addressed :
+  assert property (!rsp_valid |-> rsp_rdata == '0 && !rsp_error);
+
+  a_write_refused_unless_drained :
+  assert property (addressed && req_write && !drained ##1 !drained |-> ##1 rsp_error);
+
+  c_write_taken :
+  cover property (rsp_valid && !rsp_error && $past(req_write, 2));
+  c_write_refused :
+  cover property (rsp_valid && rsp_error && $past(req_write, 2));
+
+endmodule
+
+bind akm_central_arbiter akm_central_arbiter_checker #(
+    .Modules     (Modules),
+    .CentralIndex(CentralIndex),
+    .Scheme      (Scheme)
+) u_central_arbiter_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .slot_cycle    (slot_cycle),
+    .request_in    (request_in),
+    .grant_drive   (grant_drive),
+    .request_valid (request_valid),
+    .request_output(request_output),
+    .pointer       (pointer),
+    .xbar_valid    (xbar.valid),
+    .xbar_select   (xbar.select),
+    .sched_enable  (control.ctrl.sched_enable),
+    .req_valid     (regs.req_valid),
+    .req_addr      (regs.req_addr),
+    .req_write     (regs.req_write),
+    .rsp_valid     (regs.rsp_valid),
+    .rsp_rdata     (regs.rsp_rdata),
+    .rsp_error     (regs.rsp_error)
+);
