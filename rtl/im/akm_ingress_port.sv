@@ -23,6 +23,10 @@ module akm_ingress_port
     akm_reg_if.slave     regs
 );
 
+  if ((ModuleIndex >= Modules) || (PortIndex >= Ports)) begin : g_index_check
+    $error("port %0d of module %0d is outside the fabric", PortIndex, ModuleIndex);
+  end
+
   localparam int StagingCells = 2;
   localparam int FabricPort = ModuleIndex * Ports + PortIndex;
   localparam int EventQueueDepth = 2;
