@@ -86,6 +86,16 @@ module akm_crossbar_checker
       active_select
   ) |-> int'(slot_cycle) == SwitchCycle);
 
+  logic       [Modules-1:0][BeatWidth-1:0] selected_data;
+  link_side_t [Modules-1:0]                selected_side;
+
+  always_comb begin
+    for (int j = 0; j < Modules; j++) begin
+      selected_data[j] = in_data[active_select[j]];
+      selected_side[j] = in_side[active_select[j]];
+    end
+  end
+
   for (genvar j = 0; j < Modules; j++) begin : g_output
     a_select_range :
     assert property (active_valid[j] |-> int'(active_select[j]) < Modules);
@@ -96,9 +106,9 @@ module akm_crossbar_checker
     ) && $past(
         active_valid[j]
     ) |-> out_data[j] == $past(
-        in_data[active_select[j]]
+        selected_data[j]
     ) && out_side[j] == $past(
-        in_side[active_select[j]]
+        selected_side[j]
     ));
 
     a_unconfigured_output_zero :
