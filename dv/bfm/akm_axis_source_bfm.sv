@@ -37,7 +37,7 @@ module akm_axis_source_bfm
     bit done;
     beats = (item.fault == FaultFraming) ? item.framing_beats : CellBeats;
     for (int b = 0; b < beats; b++) begin
-      drive_beat(beat_of(item.data, b), b == beats - 1, done);
+      drive_beat(beat_of(item.data, b % CellBeats), b == beats - 1, done);
       if (!done) break;
       if (b == 0) item.first_cycle = cycle;
       if (b == beats - 1) begin

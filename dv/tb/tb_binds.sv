@@ -1,0 +1,5 @@
+bind akm_fabric akm_fabric_checker #(
+    .N(N),
+    .M(M),
+    .K(K)
+) u_fabric_checker (.*);

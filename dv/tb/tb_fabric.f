@@ -1,0 +1,15 @@
+-F rtl/akm_fabric.f
+-F dv/sram/sram_models.f
++incdir+dv/tb
+dv/bind/akm_voq_manager_checker.sv
+dv/bind/akm_dispatch_matcher_checker.sv
+dv/bind/akm_fabric_checker.sv
+dv/model/akm_model_pkg.sv
+dv/model/akm_schedule_checker.sv
+dv/tb/akm_cell_pkg.sv
+dv/tb/akm_scoreboard.sv
+dv/bfm/akm_axis_source_bfm.sv
+dv/bfm/akm_axis_sink_bfm.sv
+dv/bfm/akm_apb_bfm.sv
+dv/tb/tb_binds.sv
+dv/tb/tb_fabric.sv

@@ -1,0 +1,802 @@
+module tb_fabric
+  import akm_pkg::*;
+  import akm_cell_pkg::*;
+  import akm_scoreboard_pkg::*;
+#(
+    parameter int N = 4,
+    parameter int M = 4,
+    parameter int K = 4,
+    parameter int Scheme = 0
+);
+
+  `include "akm_regs.svh"
+
+  localparam int P = N * K;
+  localparam int ResetSyncStages = 3;
+  localparam int LatencyLimit = 56;
+  localparam int ThroughputWarmupSlots = 2000;
+  localparam int ThroughputSlots = 20000;
+  localparam int ThroughputLoad = 950;
+  localparam int ThroughputTarget = 940;
+
+  logic                          clk;
+  logic                          rst_n;
+  longint                        cycle;
+
+  logic   [P-1:0]                s_axis_tvalid;
+  logic   [P-1:0]                s_axis_tready;
+  logic   [P-1:0][BeatWidth-1:0] s_axis_tdata;
+  logic   [P-1:0]                s_axis_tlast;
+  logic   [P-1:0]                m_axis_tvalid;
+  logic   [P-1:0]                m_axis_tready;
+  logic   [P-1:0][BeatWidth-1:0] m_axis_tdata;
+  logic   [P-1:0]                m_axis_tlast;
+  logic   [P-1:0]                m_axis_tuser;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic   [ 15:0]                paddr;
+  logic   [ 31:0]                pwdata;
+  logic   [  3:0]                pstrb;
+  logic   [  2:0]                pprot;
+  logic   [ 31:0]                prdata;
+  logic                          pready;
+  logic                          pslverr;
+  logic                          irq;
+
+  akm_fabric #(
+      .N(N),
+      .M(M),
+      .K(K),
+      .Scheme(Scheme)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // clock, cycle count and the reset the synchronizer releases
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  logic [ResetSyncStages-1:0] reset_pipe;
+  logic                       internal_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_pipe <= '1;
+    else reset_pipe <= {reset_pipe[ResetSyncStages-2:0], 1'b0};
+  end
+
+  assign internal_reset = !rst_n || reset_pipe[ResetSyncStages-1];
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // port models
+  akm_source_control source_control[P];
+  akm_sink_control   sink_control  [P];
+
+  for (genvar p = 0; p < P; p++) begin : g_port
+    akm_axis_source_bfm #(
+        .Port(p)
+    ) u_source (
+        .clk(clk),
+        .rst_n(rst_n),
+        .cycle(cycle),
+        .tvalid(s_axis_tvalid[p]),
+        .tready(s_axis_tready[p]),
+        .tlast(s_axis_tlast[p]),
+        .tdata(s_axis_tdata[p])
+    );
+
+    akm_axis_sink_bfm #(
+        .Port(p)
+    ) u_sink (
+        .clk(clk),
+        .rst_n(rst_n),
+        .cycle(cycle),
+        .tvalid(m_axis_tvalid[p]),
+        .tready(m_axis_tready[p]),
+        .tlast(m_axis_tlast[p]),
+        .tuser(m_axis_tuser[p]),
+        .tdata(m_axis_tdata[p])
+    );
+
+    initial begin
+      source_control[p] = u_source.control;
+      sink_control[p]   = u_sink.control;
+    end
+  end
+
+  akm_apb_bfm u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  // internal names the testbench watches
+  logic        [K-1:0][             N-1:0]               admit_valid;
+  logic        [K-1:0][             N-1:0][VoqWidth-1:0] admit_voq;
+  logic        [K-1:0][             M-1:0]               read_request;
+  logic        [K-1:0][             M-1:0][VoqWidth-1:0] read_queue;
+  logic        [K-1:0][SlotCycleWidth-1:0]               im_slot_cycle;
+  credit_msg_t [P-1:0]                                   credit_message;
+
+  for (genvar i = 0; i < K; i++) begin : g_im_watch
+    assign im_slot_cycle[i] = dut.g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
+    for (genvar h = 0; h < N; h++) begin : g_admit
+      assign admit_valid[i][h] = dut.g_im[i].u_input_module.admit_port[h].valid;
+      assign admit_voq[i][h]   = dut.g_im[i].u_input_module.admit_port[h].voq;
+    end
+    for (genvar r = 0; r < M; r++) begin : g_read
+      assign read_request[i][r] = dut.g_im[i].u_input_module.read_port[r].request;
+      assign read_queue[i][r]   = dut.g_im[i].u_input_module.read_port[r].queue;
+    end
+  end
+
+  for (genvar p = 0; p < P; p++) begin : g_credit_watch
+    assign credit_message[p] = dut.credit_bus[p].message;
+  end
+
+  // control register as written, for the schedule model
+  logic [31:0] ctrl_value;
+
+  akm_schedule_checker #(
+      .N(N),
+      .M(M),
+      .K(K),
+      .Scheme(scheme_e'(Scheme))
+  ) u_schedule_checker (
+      .clk(clk),
+      .rst(internal_reset),
+      .check_enable(1'b1),
+      .sched_enable(ctrl_value[0]),
+      .iterations_minus_one(ctrl_value[5:4]),
+      .slot_cycle(im_slot_cycle[0]),
+      .admit_valid(admit_valid),
+      .admit_voq(admit_voq),
+      .credit_message(credit_message),
+      .read_request(read_request),
+      .read_queue(read_queue)
+  );
+
+  // scoreboard feed, one process so that a cell is seen sent before it is admitted
+  akm_scoreboard scoreboard;
+  longint        window_start;
+  longint        window_end;
+  longint        window_cells;
+  int            tb_errors;
+
+  initial begin
+    scoreboard = new(N, K);
+    window_start = -1;
+    window_end = -1;
+    window_cells = 0;
+    tb_errors = 0;
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      while (source_control[p].completed.size() > 0) begin
+        scoreboard.sent(source_control[p].completed.pop_front());
+      end
+    end
+    if (!internal_reset) begin
+      for (int i = 0; i < K; i++) begin
+        for (int h = 0; h < N; h++) begin
+          if (admit_valid[i][h]) begin
+            scoreboard.admit(i, h, int'(admit_voq[i][h]), cycle, int'(im_slot_cycle[i]));
+          end
+        end
+      end
+    end
+    for (int p = 0; p < P; p++) begin
+      while (sink_control[p].received.size() > 0) begin
+        akm_rx_cell rx;
+        rx = sink_control[p].received.pop_front();
+        if (rx.first_cycle >= window_start && rx.first_cycle < window_end) window_cells++;
+        scoreboard.egress(rx);
+      end
+    end
+  end
+
+  function automatic void tb_fail(string message);
+    tb_errors++;
+    $error("tb: %s", message);
+  endfunction
+
+  // stimulus
+  int traffic_load;
+  bit traffic_on;
+  int hot_port;
+  int hot_percent;
+  bit [P-1:0] dest_disabled;
+  bit [P-1:0] source_disabled;
+  longint offered[P];
+
+  initial begin
+    traffic_on = 0;
+    traffic_load = 0;
+    hot_port = -1;
+    hot_percent = 0;
+    dest_disabled = '0;
+    source_disabled = '0;
+    foreach (offered[p]) offered[p] = 0;
+  end
+
+  task automatic send(int ingress_port, int dest_module, int dest_port, fault_e fault = FaultNone);
+    akm_cell item;
+    item = scoreboard.make_cell(ingress_port, dest_module, dest_port, fault);
+    scoreboard.queued(item);
+    offered[item.egress_port<P?item.egress_port : 0] += (fault == FaultNone);
+    source_control[ingress_port].pending.push_back(item);
+  endtask
+
+  task automatic send_to(int ingress_port, int egress_port);
+    send(ingress_port, egress_port / N, egress_port % N);
+  endtask
+
+  function automatic int pick_dest();
+    int dest;
+    if (hot_port >= 0 && int'($urandom_range(99)) < hot_percent) return hot_port;
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      dest = int'($urandom_range(P - 1));
+      if (!dest_disabled[dest]) return dest;
+    end
+    return -1;
+  endfunction
+
+  // bernoulli arrivals, one draw per input per slot
+  always @(posedge clk) begin
+    if (traffic_on && cycle % SlotCycles == 0) begin
+      for (int p = 0; p < P; p++) begin
+        if (!source_disabled[p] && int'($urandom_range(999)) < traffic_load) begin
+          int dest;
+          dest = pick_dest();
+          if (dest >= 0) send_to(p, dest);
+        end
+      end
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_slot_cycle(int slot_cycle);
+    @(posedge clk);
+    while (int'(im_slot_cycle[0]) != slot_cycle) @(posedge clk);
+  endtask
+
+  task automatic set_sinks(ready_mode_e mode, int percent);
+    for (int p = 0; p < P; p++) begin
+      sink_control[p].mode = mode;
+      sink_control[p].ready_percent = percent;
+    end
+  endtask
+
+  function automatic bit sources_idle();
+    for (int p = 0; p < P; p++) begin
+      if (source_control[p].pending.size() > 0 || source_control[p].busy) return 0;
+    end
+    return 1;
+  endfunction
+
+  // wait until every admitted cell has left; cells still waiting may be limit drops
+  task automatic drain(int timeout_cycles);
+    longint start;
+    longint quiet_since;
+    int     last_delivered;
+    traffic_on = 0;
+    start = cycle;
+    quiet_since = cycle;
+    last_delivered = -1;
+    forever begin
+      wait_cycles(SlotCycles);
+      if (scoreboard.delivered != last_delivered) begin
+        last_delivered = int'(scoreboard.delivered);
+        quiet_since = cycle;
+      end
+      if (sources_idle() && scoreboard.outstanding() == 0 &&
+          (scoreboard.waiting() == 0 || cycle - quiet_since > 400)) begin
+        break;
+      end
+      if (cycle - start > timeout_cycles) begin
+        tb_fail($sformatf(
+                "drain timed out after %0d cycles with %0d cells admitted, %0d waiting",
+                timeout_cycles,
+                scoreboard.outstanding(),
+                scoreboard.waiting()
+                ));
+        break;
+      end
+    end
+    wait_cycles(4 * SlotCycles);
+  endtask
+
+  // registers
+  task automatic reg_write(int unsigned address, logic [31:0] data);
+    u_apb.write(16'(address), data);
+    if (address == AKM_CTRL) ctrl_value = data;
+  endtask
+
+  task automatic ind_read(int unsigned address, output logic [31:0] data,
+                          input bit expect_error = 0);
+    u_apb.write(16'(AKM_IND_ADDR), 32'(address));
+    u_apb.read(16'(AKM_IND_DATA), data, expect_error);
+  endtask
+
+  function automatic int unsigned ingress_address(int port, int item);
+    return (AKM_SPACE_INGRESS << AKM_IND_SPACE_SHIFT) | (port << AKM_IND_PORT_SHIFT) | item;
+  endfunction
+
+  function automatic int unsigned egress_address(int port, int item);
+    return (AKM_SPACE_EGRESS << AKM_IND_SPACE_SHIFT) | (port << AKM_IND_PORT_SHIFT) | item;
+  endfunction
+
+  function automatic int unsigned voq_address(int im, int kind, int voq);
+    return (AKM_SPACE_VOQ << AKM_IND_SPACE_SHIFT) | (im << AKM_IND_MODULE_SHIFT) |
+        (kind << AKM_IND_KIND_SHIFT) | voq;
+  endfunction
+
+  // every ingress and egress counter against the scoreboard
+  task automatic compare_counters();
+    logic [31:0] value;
+    string names[6] = '{"accepted", "framing", "parity", "crc", "destination", "limit"};
+    int mismatches;
+    mismatches = 0;
+    for (int p = 0; p < P; p++) begin
+      for (int item = 0; item < 6; item++) begin
+        ind_read(ingress_address(p, item), value);
+        if (value !== 32'(scoreboard.ingress_count[p][item])) begin
+          tb_fail($sformatf(
+                  "ingress port %0d %s counter %0d, scoreboard %0d",
+                  p,
+                  names[item],
+                  value,
+                  scoreboard.ingress_count[p][item]
+                  ));
+          mismatches++;
+        end
+      end
+      ind_read(egress_address(p, AKM_EGRESS_SENT), value);
+      if (value !== 32'(scoreboard.egress_count[p])) begin
+        tb_fail(
+            $sformatf(
+            "egress port %0d sent counter %0d, scoreboard %0d", p, value, scoreboard.egress_count[p]
+            ));
+        mismatches++;
+      end
+      ind_read(egress_address(p, AKM_EGRESS_SENT_TUSER), value);
+      if (value !== 32'(scoreboard.egress_user_count[p])) begin
+        tb_fail($sformatf(
+                "egress port %0d tuser counter %0d, scoreboard %0d",
+                p,
+                value,
+                scoreboard.egress_user_count[p]
+                ));
+        mismatches++;
+      end
+      ind_read(egress_address(p, AKM_EGRESS_BAD_DISCARDED), value);
+      if (value !== 0) begin
+        tb_fail($sformatf("egress port %0d discarded %0d bad cells, none injected", p, value));
+        mismatches++;
+      end
+    end
+    $display("tb: %0d counters compared, %0d mismatches", P * 9, mismatches);
+  endtask
+
+  task automatic finish_traffic(int timeout_cycles);
+    drain(timeout_cycles);
+    scoreboard.final_check();
+    compare_counters();
+  endtask
+
+  // everything inside the block and in the port models is dropped
+  task automatic do_reset(int cycles);
+    rst_n = 1'b0;
+    for (int p = 0; p < P; p++) begin
+      source_control[p].pending.delete();
+      source_control[p].abort_request = 1;
+    end
+    wait_cycles(2);
+    for (int p = 0; p < P; p++) begin
+      source_control[p].abort_request = 0;
+      source_control[p].completed.delete();
+      sink_control[p].received.delete();
+    end
+    scoreboard.reset_all();
+    ctrl_value = AKM_CTRL_RESET;
+    wait_cycles(cycles - 2);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic report_traffic(string label);
+    $display("tb: %s offered %0d cells, delivered %0d, worst latency %0d, mean latency %0.1f",
+             label, scoreboard.next_tag - 1, scoreboard.delivered, scoreboard.latency_worst,
+             scoreboard.delivered ? real'(scoreboard.latency_sum) / scoreboard.delivered : 0.0);
+  endtask
+
+  // tests
+  task automatic test_single();
+    longint worst;
+    int     worst_port;
+    int     worst_phase;
+    worst = 0;
+    worst_port = 0;
+    worst_phase = 0;
+    for (int p = 0; p < P; p++) begin
+      for (int phase = 0; phase < SlotCycles; phase++) begin
+        longint delivered_before;
+        longint start;
+        int     dest;
+        dest = (p * 5 + phase * 3 + 1) % P;
+        delivered_before = scoreboard.delivered;
+        wait_slot_cycle((phase + SlotCycles - 2) % SlotCycles);
+        send_to(p, dest);
+        start = cycle;
+        while (scoreboard.delivered == delivered_before && cycle - start < 400) wait_cycles(1);
+        if (scoreboard.delivered == delivered_before) begin
+          tb_fail($sformatf(
+                  "single cell from port %0d to port %0d not delivered in 400 cycles", p, dest));
+        end else if (scoreboard.latency_worst > worst) begin
+          worst = scoreboard.latency_worst;
+          worst_port = p;
+          worst_phase = phase;
+        end
+        wait_cycles(2 * SlotCycles);
+      end
+    end
+    $display("tb: zero-load latency worst %0d cycles (limit %0d), from port %0d, phase %0d", worst,
+             LatencyLimit, worst_port, worst_phase);
+    if (worst > LatencyLimit) begin
+      tb_fail($sformatf("zero-load latency %0d above %0d", worst, LatencyLimit));
+    end
+    finish_traffic(2000);
+  endtask
+
+  task automatic run_traffic(int load, int slots, string label);
+    traffic_load = load;
+    traffic_on   = 1;
+    wait_cycles(slots * SlotCycles);
+    traffic_on = 0;
+    report_traffic(label);
+  endtask
+
+  task automatic test_uniform(int slots);
+    set_sinks(ReadyRandom, 90);
+    run_traffic(300, slots, "load 30%");
+    drain(20000);
+    run_traffic(700, slots, "load 70%");
+    finish_traffic(40000);
+  endtask
+
+  task automatic test_hotspot(int slots);
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyRandom, 90);
+    hot_port = P / 2 + 1;
+    hot_percent = 25;
+    run_traffic(400, slots, "hotspot 40% with 25% to one port");
+    hot_port = -1;
+    finish_traffic(200000);
+  endtask
+
+  task automatic test_stall(int slots);
+    int     stalled;
+    longint running_before;
+    longint running_after;
+    longint running_offered;
+    stalled = P / 2 + 1;
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyRandom, 90);
+    sink_control[stalled].mode = ReadyStalled;
+    running_before = 0;
+    foreach (sink_control[p]) if (p != stalled) running_before += sink_control[p].cells;
+    running_offered = 0;
+    foreach (offered[p]) if (p != stalled) running_offered -= offered[p];
+    run_traffic(500, slots, "uniform 50% with one port stalled");
+    wait_cycles(40 * SlotCycles);
+    running_after = 0;
+    foreach (sink_control[p]) if (p != stalled) running_after += sink_control[p].cells;
+    foreach (offered[p]) if (p != stalled) running_offered += offered[p];
+    $display("tb: running ports received %0d of %0d cells offered during the stall",
+             running_after - running_before, running_offered);
+    if (running_after - running_before < running_offered - 2 * P) begin
+      tb_fail($sformatf(
+              "running ports received %0d of %0d cells during the stall",
+              running_after - running_before,
+              running_offered
+              ));
+    end
+    if (sink_control[stalled].cells != 0) tb_fail("stalled port delivered a cell");
+    sink_control[stalled].mode = ReadyRandom;
+    finish_traffic(400000);
+  endtask
+
+  // a destination module or port past the build, or bits 7:6 of byte 0 set
+  task automatic send_bad_destination(int ingress_port, int dest);
+    int choice;
+    choice = int'($urandom_range(2));
+    if (choice == 0 && K < MaxModules) begin
+      send(ingress_port, K + int'($urandom_range(MaxModules - 1 - K)), dest % N, FaultDest);
+    end else if (choice == 1 && N < MaxPorts) begin
+      send(ingress_port, dest / N, N + int'($urandom_range(MaxPorts - 1 - N)), FaultDest);
+    end else begin
+      send(ingress_port, MaxModules + int'($urandom_range(23)), dest % N, FaultDest);
+    end
+  endtask
+
+  task automatic test_errors(int cells_per_port);
+    logic [31:0] value;
+    set_sinks(ReadyRandom, 80);
+    u_apb.check(16'(AKM_ID), AKM_ID_VALUE, "ID");
+    u_apb.check(16'(AKM_BUILD), 32'(N | (M << 4) | (K << 8) | (Scheme << 12)), "BUILD");
+    u_apb.check(16'(AKM_CTRL), AKM_CTRL_RESET, "CTRL reset");
+    u_apb.check(16'(AKM_VOQ_LIMIT), AKM_VOQ_LIMIT_RESET, "VOQ_LIMIT reset");
+    u_apb.read(16'h040, value, 1);
+    u_apb.write(16'h100, 32'h1, 1);
+    u_apb.read(16'(AKM_CTRL | 2), value, 1);
+    ind_read(32'hF000, value, 1);
+    reg_write(AKM_IRQ_ENABLE, 32'h1);
+    if (irq !== 1'b0) tb_fail("irq set before any error");
+    for (int c = 0; c < cells_per_port; c++) begin
+      for (int p = 0; p < P; p++) begin
+        int dest;
+        int pick;
+        dest = int'($urandom_range(P - 1));
+        pick = int'($urandom_range(9));
+        case (pick)
+          0: send(p, dest / N, dest % N, FaultCrc);
+          1: send(p, dest / N, dest % N, FaultParity);
+          2: send(p, dest / N, dest % N, FaultFraming);
+          3: begin
+            akm_cell item;
+            item = scoreboard.make_cell(p, dest / N, dest % N);
+            item.fault = FaultFraming;
+            item.framing_beats = CellBeats + 1 + int'($urandom_range(3));
+            scoreboard.queued(item);
+            source_control[p].pending.push_back(item);
+          end
+          4: send_bad_destination(p, dest);
+          default: send(p, dest / N, dest % N);
+        endcase
+      end
+      wait_cycles(SlotCycles);
+    end
+    foreach (source_control[p]) source_control[p].gap_percent = 0;
+    finish_traffic(20000);
+    if (irq !== 1'b1) tb_fail("irq not set after error cells with IRQ_ENABLE set");
+    u_apb.check(16'(AKM_IRQ_STATUS), 32'h1, "IRQ_STATUS after errors");
+    reg_write(AKM_IRQ_STATUS, 32'h1);
+    wait_cycles(4);
+    u_apb.check(16'(AKM_IRQ_STATUS), 32'h0, "IRQ_STATUS after clear");
+    if (irq !== 1'b0) tb_fail("irq still set after IRQ_STATUS was cleared");
+  endtask
+
+  // IM 0 fills with cells for the stalled upper half of the OMs while the others keep running
+  task automatic test_fill(int slots);
+    logic [31:0] value;
+    int          stalled_ports;
+    int          held;
+    int          peak;
+    scoreboard.allow_limit_drops = 1;
+    reg_write(AKM_VOQ_LIMIT, 32'h3FF);
+    set_sinks(ReadyAlways, 100);
+    stalled_ports = (K - K / 2) * N;
+    for (int p = P - stalled_ports; p < P; p++) begin
+      sink_control[p].mode = ReadyStalled;
+      dest_disabled[p] = 1;
+    end
+    for (int c = 0; c < 1200 / N; c++) begin
+      for (int h = 0; h < N; h++)
+      send_to(h, P - stalled_ports + int'($urandom_range(stalled_ports - 1)));
+    end
+    wait_cycles(1300 / N * SlotCycles);
+    peak = 0;
+    for (int p = P - stalled_ports; p < P; p++) begin
+      ind_read(voq_address(0, AKM_VOQ_OCCUPANCY, (p % N) * K + p / N), value);
+      peak += int'(value);
+    end
+    $display("tb: IM 0 holds %0d cells for the stalled ports (capacity %0d)", peak, ImCellCapacity);
+    if (peak < ImCellCapacity * 9 / 10) begin
+      tb_fail($sformatf("IM 0 reached only %0d cells, the buffer did not fill", peak));
+    end
+    traffic_load = 600;
+    traffic_on   = 1;
+    for (int s = 0; s < slots; s++) begin
+      for (int h = 0; h < N; h++)
+      send_to(h, P - stalled_ports + int'($urandom_range(stalled_ports - 1)));
+      wait_cycles(SlotCycles);
+    end
+    traffic_on = 0;
+    held = 0;
+    for (int p = P - stalled_ports; p < P; p++) begin
+      ind_read(voq_address(0, AKM_VOQ_OCCUPANCY, (p % N) * K + p / N), value);
+      held += int'(value);
+    end
+    $display("tb: after mixed traffic IM 0 holds %0d cells for the stalled ports", held);
+    report_traffic("fill");
+    for (int p = P - stalled_ports; p < P; p++) sink_control[p].mode = ReadyAlways;
+    finish_traffic(200000);
+  endtask
+
+  task automatic test_reset(int slots);
+    longint  released;
+    akm_cell first;
+    set_sinks(ReadyRandom, 90);
+    run_traffic(500, slots, "before reset");
+    traffic_on = 1;
+    wait_cycles(int'($urandom_range(7)) + 3 * SlotCycles);
+    traffic_on = 0;
+    do_reset(10);
+    released = cycle;
+    // an ingress beat and an apb read from the first cycle after the release
+    first = scoreboard.make_cell(1 % P, (P - 1) / N, (P - 1) % N);
+    scoreboard.queued(first);
+    source_control[1%P].pending.push_back(first);
+    u_apb.check(16'(AKM_ID), AKM_ID_VALUE, "ID right after reset");
+    $display("tb: APB read after reset completed %0d cycles after rst_n rose", cycle - released);
+    if (cycle - released > ResetSyncStages + 3) tb_fail("APB read after reset was late");
+    wait_cycles(2 * SlotCycles);
+    if (!first.sent) begin
+      tb_fail("cell presented at the reset release not taken");
+    end else begin
+      $display("tb: first ingress beat after reset taken %0d cycles after rst_n rose",
+               first.first_cycle - released);
+      if (first.first_cycle - released > ResetSyncStages + 1) begin
+        tb_fail($sformatf(
+                "first ingress beat taken %0d cycles after rst_n rose, limit %0d",
+                first.first_cycle - released,
+                ResetSyncStages + 1
+                ));
+      end
+    end
+    run_traffic(500, slots, "after reset");
+    finish_traffic(40000);
+  endtask
+
+  task automatic test_throughput(int warmup_slots, int measure_slots, bit full);
+    real figure;
+    set_sinks(ReadyAlways, 100);
+    traffic_load = ThroughputLoad;
+    traffic_on   = 1;
+    wait_cycles(warmup_slots * SlotCycles);
+    window_start = cycle;
+    window_end   = cycle + longint'(measure_slots) * SlotCycles;
+    window_cells = 0;
+    wait_cycles(measure_slots * SlotCycles + 1);
+    traffic_on = 0;
+    figure = real'(window_cells) / (real'(P) * measure_slots);
+    $display(
+        "tb: throughput %0.4f of slot capacity (%0d cells over %0d slots, %0d ports, load %0.2f, target %0.2f)",
+        figure, window_cells, measure_slots, P, ThroughputLoad / 1000.0, ThroughputTarget / 1000.0);
+    if (full && figure < ThroughputTarget / 1000.0) begin
+      tb_fail($sformatf("throughput %0.4f below %0.2f", figure, ThroughputTarget / 1000.0));
+    end
+    report_traffic("throughput");
+    finish_traffic(40000);
+  endtask
+
+  // reset values that must hold while the block is in reset
+  always @(posedge clk) begin
+    if (internal_reset && rst_n !== 1'bx) begin
+      if (s_axis_tready !== '0) tb_fail("s_axis_tready high during reset");
+      if (m_axis_tvalid !== '0) tb_fail("m_axis_tvalid high during reset");
+      if (pready !== 1'b0) tb_fail("pready high during reset");
+      if (irq !== 1'b0) tb_fail("irq high during reset");
+    end
+  end
+
+  // crc routine against the generated reference cells
+  task automatic check_crc_vectors();
+    logic  [31:0] words [];
+    cell_t        data;
+    int           count;
+    words = new[16 * CellBytes / 4];
+    $readmemh("dv/tests/cases/crc_vectors.hex", words);
+    count = 0;
+    for (int v = 0; v < 16; v++) begin
+      if ($isunknown(words[v*64])) begin
+        tb_fail("crc reference cells missing");
+        return;
+      end
+      for (int w = 0; w < CellBytes / 4; w++) data[32*w+:32] = words[v*64+w];
+      if (cell_crc(data) !== stored_crc(data)) begin
+        tb_fail($sformatf(
+                "crc of reference cell %0d is %08h, zlib gives %08h",
+                v,
+                cell_crc(
+                    data
+                ),
+                stored_crc(
+                    data
+                )
+                ));
+      end
+      count++;
+    end
+    $display("tb: crc routine matches %0d reference cells", count);
+  endtask
+
+  string  test_name;
+  longint max_cycles;
+
+  initial begin
+    int slots;
+    int errors;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "single";
+    if (!$value$plusargs("slots=%d", slots)) slots = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+    ctrl_value = AKM_CTRL_RESET;
+    rst_n = 1'b0;
+    check_crc_vectors();
+    wait_cycles(8);
+    rst_n = 1'b1;
+    wait_cycles(ResetSyncStages + 2);
+    $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
+    case (test_name)
+      "single":     test_single();
+      "uniform":    test_uniform(slots ? slots : 600);
+      "hotspot":    test_hotspot(slots ? slots : 600);
+      "stall":      test_stall(slots ? slots : 600);
+      "errors":     test_errors(slots ? slots : 40);
+      "fill":       test_fill(slots ? slots : 200);
+      "reset":      test_reset(slots ? slots : 300);
+      "throughput": test_throughput(ThroughputWarmupSlots, ThroughputSlots, 1);
+      "speed":      test_throughput(slots ? slots / 4 : 50, slots ? slots : 200, 0);
+      default:      tb_fail($sformatf("unknown test %s", test_name));
+    endcase
+    u_schedule_checker.report();
+    errors = tb_errors + scoreboard.errors + u_apb.errors + u_schedule_checker.mismatches +
+        u_schedule_checker.stray_requests + dut.u_fabric_checker.errors;
+    $display("tb: %0d cycles simulated", cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
+    end else begin
+      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, %0d errors", test_name, N, M, K,
+               Scheme, errors);
+    end
+    $finish;
+  end
+
+  // hung test
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      $error("tb: watchdog at %0d cycles", max_cycles);
+      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, cycle watchdog", test_name, N, M, K,
+               Scheme);
+      $finish;
+    end
+  end
+
+endmodule
