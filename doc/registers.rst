@@ -153,11 +153,13 @@ Drained state and pointer writes
 --------------------------------
 
 The scheduler is drained once the enable seen by the units (CTRL.ENABLE from
-the slot boundary after the write) has been 0 at two consecutive slot
-boundaries. From then on no matching is in progress and no arbiter pointer
+the slot boundary after the write) has been 0 for two complete slots. A write
+of 0 in slot ``s`` therefore gives STATUS.DRAINED = 1 from the first cycle of
+slot ``s+3``. From then on no matching is in progress and no arbiter pointer
 moves. STATUS.DRAINED is 1 exactly while this holds, and every unit with
 pointers applies the same rule to accept or refuse a pointer write. Setting
-CTRL.ENABLE to 1 clears the drained state at the next slot boundary.
+CTRL.ENABLE to 1 clears the drained state from the first cycle of the next
+slot.
 
 A pointer write (spaces 6 and 7) while the scheduler is not drained is refused.
 The pointer keeps its value and the IND_DATA write ends with PSLVERR. A
@@ -182,8 +184,10 @@ completes with PSLVERR after nine wait states and reads zero.
    * - read of a counter, pointer or log word
      - OKAY with the value.
    * - write of a pointer while drained
-     - OKAY. The pointer takes the written value (low bits only) before the
-       next matching.
+     - OKAY. The pointer takes the written value before the next matching.
+   * - write of a pointer with a value outside its range (for P_C, ``K`` or
+       above)
+     - PSLVERR, no effect.
    * - write of a pointer while not drained
      - PSLVERR, no effect.
    * - write of a counter or other read-only indirect address

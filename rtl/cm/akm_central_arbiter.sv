@@ -336,7 +336,7 @@ module akm_central_arbiter
     end
   end
 
-  assign drained = (int'(disabled_boundaries) == DrainBoundaries);
+  assign drained = (int'(disabled_boundaries) == DrainBoundaries) && !control.ctrl.sched_enable;
 
   // indirect access, answered two cycles after the request
   assign reg_hit = regs.req_valid

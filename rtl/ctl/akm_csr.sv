@@ -235,7 +235,7 @@ module akm_csr
     end
   end
 
-  assign drained = (int'(disabled_boundaries) == DrainBoundaries);
+  assign drained = (int'(disabled_boundaries) == DrainBoundaries) && !sched_enable;
 
   always_comb begin
     control.ctrl                      = '0;
