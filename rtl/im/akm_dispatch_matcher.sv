@@ -23,40 +23,12 @@ module akm_dispatch_matcher
   localparam bit MasterSlave = (Scheme == int'(SchemeCmsd));
   localparam int LinkPointerWidth = MasterSlave ? GroupIndexWidth : QueueIndexWidth;
 
-  logic [SlotCycleWidth-1:0]                                             slot_cycle;
-  logic                                                                  slot_last;
+  // slot timing
+  logic [SlotCycleWidth-1:0] slot_cycle;
+  logic                      slot_last;
   // verilator lint_off UNUSEDSIGNAL
   // phase 1 needs the slot cycle only
-  logic [     SlotWidth-1:0]                                             slot_number;
-  // verilator lint_on UNUSEDSIGNAL
-
-  logic [IterationWidth-1:0]                                             iterations_q;
-  logic [IterationWidth-1:0]                                             iteration;
-  logic                                                                  grant_step;
-  logic                                                                  accept_step;
-  logic                                                                  iteration_runs;
-
-  logic [        Queues-1:0]                                             available;
-  logic [         Links-1:0]                                             link_request;
-  logic [         Links-1:0]                                             grant_valid;
-  logic [         Links-1:0][          Queues-1:0]                       grant;
-  logic [         Links-1:0][ QueueIndexWidth-1:0]                       grant_index;
-  logic [        Queues-1:0]                                             voq_granted;
-
-  logic [        Queues-1:0][           Links-1:0]                       voq_grant_next;
-  logic [        Queues-1:0][           Links-1:0]                       voq_grant_q;
-  logic [        Queues-1:0][           Links-1:0]                       accept;
-  logic [         Links-1:0]                                             link_accepted;
-
-  logic [        Queues-1:0]                                             voq_matched_q;
-  logic [         Links-1:0]                                             link_matched_q;
-  logic [         Links-1:0][ QueueIndexWidth-1:0]                       match_voq_q;
-
-  logic [         Links-1:0][LinkPointerWidth-1:0]                       link_pointer;
-  logic [        Queues-1:0][  LinkIndexWidth-1:0]                       voq_pointer;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the cmsd grant stage only
-  logic [       Modules-1:0][           Links-1:0][MemberIndexWidth-1:0] slave_pointer;
+  logic [     SlotWidth-1:0] slot_number;
   // verilator lint_on UNUSEDSIGNAL
 
   akm_slot_timer u_slot_timer (
@@ -67,7 +39,40 @@ module akm_dispatch_matcher
       .slot_last  (slot_last)
   );
 
+  // pointer store
+  logic [Links-1:0][LinkPointerWidth-1:0] link_pointer;
+  logic [Queues-1:0][LinkIndexWidth-1:0] voq_pointer;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the cmsd grant step only
+  logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_pointer;
+  // verilator lint_on UNUSEDSIGNAL
+
+  akm_matcher_pointers #(
+      .Modules    (Modules),
+      .Ports      (Ports),
+      .Links      (Links),
+      .ModuleIndex(ModuleIndex),
+      .Scheme     (Scheme)
+  ) u_pointers (
+      .clk          (clk),
+      .rst          (rst),
+      .slot_last    (slot_last),
+      .sched_enable (control.ctrl.sched_enable),
+      .grant_ok     (match.grant_ok),
+      .grant_voq    (match.grant_voq),
+      .link_pointer (link_pointer),
+      .voq_pointer  (voq_pointer),
+      .slave_pointer(slave_pointer),
+      .regs         (regs)
+  );
+
   // iteration schedule
+  logic [IterationWidth-1:0] iterations_q;
+  logic [IterationWidth-1:0] iteration;
+  logic                      grant_step;
+  logic                      accept_step;
+  logic                      iteration_runs;
+
   // Iteration 0 always runs, so the count is sampled at the end of cycle 0 and first used in
   // cycle 1.
   always_ff @(posedge clk) begin
@@ -80,9 +85,23 @@ module akm_dispatch_matcher
   assign accept_step    = slot_cycle[0];
   assign iteration_runs = (iteration <= iterations_q);
 
+  // matching state
+  logic [Queues-1:0]                      voq_matched_q;
+  logic [ Links-1:0]                      link_matched_q;
+  logic [ Links-1:0][QueueIndexWidth-1:0] match_voq_q;
+  logic [Queues-1:0][          Links-1:0] voq_grant_q;
+
   // grant step
-  assign available      = match.eligible & ~voq_matched_q;
-  assign link_request   = match.link_enable & ~link_matched_q & {Links{iteration_runs}};
+  logic [Queues-1:0]                      available;
+  logic [ Links-1:0]                      link_request;
+  logic [ Links-1:0]                      grant_valid;
+  logic [ Links-1:0][         Queues-1:0] grant;
+  logic [ Links-1:0][QueueIndexWidth-1:0] grant_index;
+  logic [Queues-1:0][          Links-1:0] voq_grant_next;
+  logic [Queues-1:0]                      voq_granted;
+
+  assign available    = match.eligible & ~voq_matched_q;
+  assign link_request = match.link_enable & ~link_matched_q & {Links{iteration_runs}};
 
   if (MasterSlave) begin : g_cmsd
     akm_matcher_cmsd_grant #(
@@ -121,7 +140,10 @@ module akm_dispatch_matcher
     end
   end
 
-  // accept step, VOQ arbiters
+  // accept step
+  logic [Queues-1:0][Links-1:0] accept;
+  logic [ Links-1:0]            link_accepted;
+
   for (genvar voq = 0; voq < Queues; voq++) begin : g_voq
     // verilator lint_off PINCONNECTEMPTY
     akm_rr_arbiter #(
@@ -141,7 +163,6 @@ module akm_dispatch_matcher
     for (int voq = 0; voq < Queues; voq++) link_accepted = link_accepted | accept[voq];
   end
 
-  // matching state
   // A VOQ granted in any iteration always accepts one of its grants, so it is marked matched
   // at the grant step. This keeps voq_matched a register output in cycle 7.
   always_ff @(posedge clk) begin
@@ -174,24 +195,5 @@ module akm_dispatch_matcher
       match.match_voq[link][QueueIndexWidth-1:0] = match_voq_q[link];
     end
   end
-
-  akm_matcher_pointers #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(ModuleIndex),
-      .Scheme     (Scheme)
-  ) u_pointers (
-      .clk          (clk),
-      .rst          (rst),
-      .slot_last    (slot_last),
-      .sched_enable (control.ctrl.sched_enable),
-      .grant_ok     (match.grant_ok),
-      .grant_voq    (match.grant_voq),
-      .link_pointer (link_pointer),
-      .voq_pointer  (voq_pointer),
-      .slave_pointer(slave_pointer),
-      .regs         (regs)
-  );
 
 endmodule

@@ -50,30 +50,11 @@ module akm_matcher_pointers
 
   localparam int LinkPointerRange = MasterSlave ? Modules : Queues;
 
-  logic                                             access_valid_q;
-  logic                                             access_write_q;
-  logic [      KindWidth-1:0]                       access_kind_q;
-  logic [     IndexWidth-1:0]                       access_index_q;
-  logic [   IndDataWidth-1:0]                       access_data_q;
-
-  logic                                             addressed;
-  logic                                             index_ok;
-  logic                                             value_ok;
-  logic                                             drained;
-  logic                                             access_refused;
-  logic                                             write_accept;
-  logic [   IndDataWidth-1:0]                       read_value;
-
-  logic [DrainCountWidth-1:0]                       drain_slots_q;
-  logic                                             slot_dirty_q;
-
-  logic [          Links-1:0][LinkPointerWidth-1:0] link_pointer_next;
-  logic [         Queues-1:0][  LinkIndexWidth-1:0] voq_pointer_next;
-
-  logic [SlaveGroupWidth-1:0]                       slave_group;
-  logic [ SlaveLinkWidth-1:0]                       slave_link;
-
   // drain tracking
+  logic [DrainCountWidth-1:0] drain_slots_q;
+  logic                       slot_dirty_q;
+  logic                       drained;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       drain_slots_q <= '0;
@@ -91,6 +72,13 @@ module akm_matcher_pointers
   assign drained = (drain_slots_q == DrainCountWidth'(DrainSlots)) && !sched_enable;
 
   // request decode
+  logic                    addressed;
+  logic                    access_valid_q;
+  logic                    access_write_q;
+  logic [   KindWidth-1:0] access_kind_q;
+  logic [  IndexWidth-1:0] access_index_q;
+  logic [IndDataWidth-1:0] access_data_q;
+
   assign addressed = regs.req_valid
       && (regs.req_addr[SpaceLsb+:4] == IndMatcher)
       && (regs.req_addr[InstanceLsb+:4] == 4'(ModuleIndex));
@@ -111,10 +99,18 @@ module akm_matcher_pointers
     end
   end
 
+  logic [SlaveGroupWidth-1:0] slave_group;
+  logic [ SlaveLinkWidth-1:0] slave_link;
+
   assign slave_group = access_index_q[SlaveLinkWidth+:SlaveGroupWidth];
   assign slave_link  = access_index_q[SlaveLinkWidth-1:0];
 
   // range checks
+  logic index_ok;
+  logic value_ok;
+  logic access_refused;
+  logic write_accept;
+
   always_comb begin
     index_ok = 1'b0;
     value_ok = 1'b0;
@@ -131,10 +127,7 @@ module akm_matcher_pointers
         index_ok = MasterSlave && (int'(slave_group) < Modules) && (int'(slave_link) < Links);
         value_ok = (access_data_q < Ports);
       end
-      default: begin
-        index_ok = 1'b0;
-        value_ok = 1'b0;
-      end
+      default: ;
     endcase
   end
 
@@ -142,6 +135,8 @@ module akm_matcher_pointers
   assign write_accept   = access_valid_q && access_write_q && !access_refused;
 
   // read mux
+  logic [IndDataWidth-1:0] read_value;
+
   always_comb begin
     read_value = '0;
     case (access_kind_q)
@@ -181,6 +176,9 @@ module akm_matcher_pointers
   end
 
   // boundary update, then register write
+  logic [ Links-1:0][LinkPointerWidth-1:0] link_pointer_next;
+  logic [Queues-1:0][  LinkIndexWidth-1:0] voq_pointer_next;
+
   // A write is taken only when drained, so no grant_ok is expected in the same cycle. If one
   // comes anyway the write wins for the pointer it names.
   always_comb begin
@@ -191,9 +189,11 @@ module akm_matcher_pointers
       for (int link = 0; link < Links; link++) begin
         for (int voq = 0; voq < Queues; voq++) begin
           if (grant_ok[link] && (grant_voq[link] == VoqWidth'(voq))) begin
-            if (MasterSlave)
+            if (MasterSlave) begin
               link_pointer_next[link] = LinkPointerWidth'((voq % Modules + 1) % Modules);
-            else link_pointer_next[link] = LinkPointerWidth'((voq + 1) % Queues);
+            end else begin
+              link_pointer_next[link] = LinkPointerWidth'((voq + 1) % Queues);
+            end
             voq_pointer_next[voq] = LinkIndexWidth'((link + 1) % Links);
           end
         end
