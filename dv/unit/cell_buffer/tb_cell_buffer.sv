@@ -1047,8 +1047,12 @@ module tb_cell_buffer
       end
     end
     if (cells_read < 100) fail($sformatf("only %0d cells read", cells_read));
-    if (errors == 0) $display("PASS tb_cell_buffer test=%s", test_name);
-    else $display("FAIL tb_cell_buffer test=%s errors=%0d", test_name, errors);
+    if (errors == 0) begin
+      $display("PASS tb_cell_buffer test=%s", test_name);
+    end else begin
+      $display("FAIL tb_cell_buffer test=%s errors=%0d", test_name, errors);
+      $fatal(1, "test %s failed", test_name);
+    end
   endfunction
 
   initial begin
@@ -1061,7 +1065,6 @@ module tb_cell_buffer
     configure();
     clear_state();
     rst = 1'b1;
-    drive_idle();
     phase = PhaseTraffic;
     phase_cycles = 0;
     cycle = 0;
