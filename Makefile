@@ -44,3 +44,16 @@ test-%: tools
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# model: Murphi models of the credit protocol and the VOQ slot pipeline
+MODELS := credit_resync voq_pipeline
+
+model: $(addprefix model-,$(MODELS))
+
+model-%:
+	@command -v rumur >/dev/null || { echo "missing tool: rumur (apt package rumur)"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/model
+	rumur dv/murphi/$*.m --output $(BUILD_DIR)/model/$*.c
+	cc -O2 -mcx16 -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c -lpthread
+	timeout 300 $(BUILD_DIR)/model/$* | tee $(BUILD_DIR)/model/$*.log | tail -4
+	grep -q "No error found" $(BUILD_DIR)/model/$*.log
