@@ -301,8 +301,8 @@ Events
 Events wait in a pending bit per link and per egress port, and one event is
 sent per cycle from a register. Grant events go first in ascending ``r``, then
 credit events in ascending ``p``. A second error of the same source while its
-event is pending is merged with it. An event leaves at the earliest one cycle
-after its error was detected, that is in cycle 6 for a grant.
+event is pending is merged with it. An event is on the bus at the earliest in
+cycle 7 for a grant error, and two cycles after a bad credit message.
 
 .. list-table::
    :header-rows: 1

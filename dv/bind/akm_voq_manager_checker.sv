@@ -56,9 +56,10 @@ module akm_voq_manager_checker
 
   default disable iff (rst);
 
-  function automatic logic [Links-1:0] match_hits(input logic [VoqWidth-1:0] v);
+  function automatic logic [Links-1:0] match_hits(input logic [Links-1:0][VoqWidth-1:0] voqs,
+                                                  input logic [VoqWidth-1:0] v);
     logic [Links-1:0] hits;
-    for (int r = 0; r < Links; r++) hits[r] = (match_voq[r] == v);
+    for (int r = 0; r < Links; r++) hits[r] = (voqs[r] == v);
     return hits;
   endfunction
 
@@ -92,7 +93,7 @@ module akm_voq_manager_checker
     // matcher agreement in cycle 7
     a_matched_consistent :
     assert property (slot_cycle == LastCycle |-> voq_matched[v] == (|(match_valid & match_hits(
-        v
+        match_voq, v
     ))));
     a_matched_eligible :
     assert property (slot_cycle == LastCycle && voq_matched[v] |-> eligible[v]);
