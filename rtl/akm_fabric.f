@@ -1,5 +1,6 @@
 pkg/akm_pkg.sv
 common/akm_crc32_pkg.sv
+common/akm_secded_pkg.sv
 if/akm_link_if.sv
 if/akm_sched_if.sv
 if/akm_notice_if.sv
@@ -21,8 +22,16 @@ common/akm_reg_fanout.sv
 common/akm_sram_sp.sv
 common/akm_secded_enc.sv
 common/akm_secded_dec.sv
+common/akm_cell_buffer_free_list.sv
+common/akm_cell_buffer_lists.sv
+common/akm_cell_buffer_monitor.sv
+common/akm_cell_buffer_read_stage.sv
 common/akm_cell_buffer.sv
 im/akm_ingress_port.sv
+im/akm_voq_phase2.sv
+im/akm_voq_open_grant.sv
+im/akm_voq_phase2.sv
+im/akm_voq_open_grant.sv
 im/akm_voq_manager.sv
 im/akm_matcher_pointers.sv
 im/akm_matcher_crrd_grant.sv
