@@ -42,7 +42,7 @@ module akm_voq_manager_checker
     input logic                           event_valid,
     input event_code_e                    event_code,
     input logic                           req_valid,
-    input logic        [IndAddrWidth-1:0] req_addr,
+    input logic        [             7:0] req_target,
     input logic                           rsp_valid,
     input logic                           rsp_error,
     input logic        [IndDataWidth-1:0] rsp_rdata
@@ -145,7 +145,7 @@ module akm_voq_manager_checker
   end
 
   // a VOQ is read at most once per data slot
-  logic [Queues-1:0] read_this_slot;
+  logic [(1 << VoqWidth)-1:0] read_this_slot;
 
   always_ff @(posedge clk) begin
     if (rst || slot_cycle == LastCycle) read_this_slot <= '0;
@@ -169,7 +169,7 @@ module akm_voq_manager_checker
   // indirect answer two cycles after an addressed request
   logic addressed;
 
-  assign addressed = req_valid && req_addr[15:12] == IndVoq && req_addr[11:8] == 4'(ModuleIndex);
+  assign addressed = req_valid && req_target[7:4] == IndVoq && req_target[3:0] == 4'(ModuleIndex);
 
   a_answer_time :
   assert property (addressed |-> ##2 rsp_valid);
@@ -215,7 +215,7 @@ bind akm_voq_manager akm_voq_manager_checker #(
     .event_valid     (events.valid),
     .event_code      (events.event_info.code),
     .req_valid       (regs.req_valid),
-    .req_addr        (regs.req_addr),
+    .req_target      (regs.req_addr[15:8]),
     .rsp_valid       (regs.rsp_valid),
     .rsp_error       (regs.rsp_error),
     .rsp_rdata       (regs.rsp_rdata)
