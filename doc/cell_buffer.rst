@@ -174,6 +174,8 @@ and frees:
 * ``U = 0``: offered to none.
 
 Any set of writers reserving in one cycle is therefore covered.
+``reserve_ready`` is 0 during reset and is offered to every writer in the first
+cycle after reset. During reset ``grant`` is 0 and no beat is taken.
 ``status.free_rows_min`` is ``U`` as a register, updated every cycle. In the
 OM it is the free row count of the fuller lane.
 

@@ -61,6 +61,7 @@ module akm_cell_buffer
   logic [Writers-1:0] wr_bad;
   logic [Writers-1:0] wr_reserve;
   logic [Writers-1:0] reserve_ready;
+  logic [Writers-1:0] reserve_offer;
   logic [QueueWidth-1:0] wr_queue[Writers];
   logic [BeatWidth-1:0] wr_data[Writers];
   logic [TagWidth-1:0] wr_tag[Writers];
@@ -130,7 +131,7 @@ module akm_cell_buffer
     start_tag   = '0;
     for (int writer = 0; writer < Writers; writer++) begin
       if (wr_at_start[writer]) begin
-        start_valid = wr_valid[writer] && wr_first[writer];
+        start_valid = wr_valid[writer] && wr_first[writer] && !rst;
         start_queue = wr_queue[writer];
         start_tag   = wr_tag[writer];
       end
@@ -142,7 +143,7 @@ module akm_cell_buffer
     head_queue   = '0;
     for (int reader = 0; reader < Readers; reader++) begin
       if (rd_at_start[reader]) begin
-        head_request = rd_request[reader];
+        head_request = rd_request[reader] && !rst;
         head_queue   = rd_queue[reader];
       end
     end
@@ -232,7 +233,7 @@ module akm_cell_buffer
     if (OutputMode) begin : gen_skip
       assign rd_grant[reader] = rd_at_start[reader] && rd_request[reader] && read_ok;
     end else begin : gen_always
-      assign rd_grant[reader] = rd_at_start[reader] && rd_request[reader];
+      assign rd_grant[reader] = rd_at_start[reader] && rd_request[reader] && !rst;
     end
   end
 
@@ -385,6 +386,10 @@ module akm_cell_buffer
   logic [WriterWidth-1:0] offer_pointer;
   logic [WriterWidth-1:0] offer_pointer_next;
 
+  // the reset value already offers rows, so a writer can reserve in the first cycle after reset
+  localparam logic [Writers-1:0] ResetOffer = OutputMode ? '0
+      : (RowsPerLane >= Writers) ? '1 : Writers'(1);
+
   if (OutputMode) begin : gen_no_reserve
     logic unused_reserve;
 
@@ -417,7 +422,7 @@ module akm_cell_buffer
       unreserved[0] <= SlackWidth'(RowsPerLane);
       unreserved[1] <= SlackWidth'(RowsPerLane);
       offer_pointer <= '0;
-      reserve_ready <= '0;
+      reserve_offer <= ResetOffer;
       status.free_rows_min <= SlackWidth'(RowsPerLane);
     end else begin
       unreserved[0] <= unreserved_next[0];
@@ -425,12 +430,14 @@ module akm_cell_buffer
       offer_pointer <= offer_pointer_next;
       status.free_rows_min <= slack_next;
       for (int writer = 0; writer < Writers; writer++) begin
-        reserve_ready[writer] <= !OutputMode
+        reserve_offer[writer] <= !OutputMode
             && ((slack_next >= SlackWidth'(Writers))
                 || ((slack_next != '0) && (offer_pointer_next == WriterWidth'(writer))));
       end
     end
   end
+
+  assign reserve_ready = rst ? '0 : reserve_offer;
 
   // bank ports
   logic [BankWordWidth-1:0] beat_word[CellBeats];

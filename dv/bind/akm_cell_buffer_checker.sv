@@ -1,0 +1,282 @@
+module akm_cell_buffer_checker
+  import akm_pkg::*;
+#(
+    parameter  int Writers           = 8,
+    parameter  int Readers           = 8,
+    parameter  int Queues            = 64,
+    parameter  int Capacity          = 512,
+    parameter  bit OutputMode        = 1'b0,
+    parameter  int WriterPhaseOffset = 0,
+    parameter  int ReaderPhaseOffset = 0,
+    localparam int QueueWidth        = (Queues > 1) ? $clog2(Queues) : 1,
+    localparam int RowWidth          = $clog2(Capacity / 2),
+    localparam int CellWidth         = RowWidth + 1,
+    localparam int FreeWidth         = $clog2(Capacity / 2 + 1),
+    localparam int QueuedWidth       = $clog2(Capacity + 1)
+) (
+    input logic                   clk,
+    input logic                   rst,
+    // ports
+    input logic [    Writers-1:0] wr_valid,
+    input logic [    Writers-1:0] wr_first,
+    input logic [    Writers-1:0] wr_reserve,
+    input logic [    Writers-1:0] reserve_ready,
+    input logic [ QueueWidth-1:0] wr_queue     [Writers],
+    input logic [    Writers-1:0] wr_at_start,
+    input logic [    Readers-1:0] rd_request,
+    input logic [    Readers-1:0] rd_grant,
+    input logic [ QueueWidth-1:0] rd_queue     [Readers],
+    input logic [    Readers-1:0] rd_at_start,
+    // cell operations of this cycle
+    input logic                   start_valid,
+    input logic                   alloc_ok,
+    input logic [  CellWidth-1:0] alloc_cell,
+    input logic                   read_ok,
+    input logic [  CellWidth-1:0] head_cell,
+    input logic                   free_valid,
+    input logic [  CellWidth-1:0] free_cell,
+    // state
+    input logic [  FreeWidth-1:0] free_count   [      2],
+    input logic [            1:0] free_empty,
+    input logic [QueuedWidth-1:0] queued_count,
+    input logic [    Readers-1:0] rd_active,
+    input logic [    Readers-1:0] rd_reading,
+    input logic [  CellWidth-1:0] rd_cell_now  [Readers],
+    input logic [      Banks-1:0] bank_write,
+    input logic [      Banks-1:0] bank_read
+);
+
+  localparam int RowsPerLane = Capacity / 2;
+  localparam int CellSlots = 1 << CellWidth;
+  localparam int SumWidth = $clog2(2 * Capacity + Readers + 1);
+  localparam int CountWidth = $clog2(Capacity + 1);
+
+  // reference model
+  logic [CellWidth-1:0] model_queue[Queues][$];
+  logic [CellSlots-1:0] model_owned;
+  logic [CountWidth-1:0] model_size[Queues];
+  logic [CellWidth-1:0] model_head[Queues];
+  logic [CountWidth-1:0] model_reserved;
+  logic [Writers-1:0] model_pending;
+  logic [Writers-1:0] model_in_cell;
+  logic [CountWidth-1:0] model_free[2];
+  int unsigned beats_left[Writers];
+
+  logic [QueueWidth-1:0] start_queue_model;
+  logic [QueueWidth-1:0] read_queue_model;
+  logic read_request_model;
+
+  always_comb begin
+    start_queue_model  = '0;
+    read_queue_model   = '0;
+    read_request_model = 1'b0;
+    for (int writer = 0; writer < Writers; writer++) begin
+      if (wr_at_start[writer]) start_queue_model = wr_queue[writer];
+    end
+    for (int reader = 0; reader < Readers; reader++) begin
+      if (rd_at_start[reader]) begin
+        read_queue_model   = rd_queue[reader];
+        read_request_model = rd_request[reader];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int queue = 0; queue < Queues; queue++) begin
+        model_queue[queue].delete();
+        model_size[queue] = '0;
+        model_head[queue] = '0;
+      end
+      model_owned    = '0;
+      model_reserved = '0;
+      model_pending  = '0;
+      model_in_cell  = '0;
+      model_free[0]  = CountWidth'(RowsPerLane);
+      model_free[1]  = CountWidth'(RowsPerLane);
+      for (int writer = 0; writer < Writers; writer++) beats_left[writer] = 0;
+    end else begin
+      // dequeue sees the queue before this cycle's enqueue
+      if (read_ok && int'(read_queue_model) < Queues
+          && model_queue[read_queue_model].size() != 0) begin
+        void'(model_queue[read_queue_model].pop_front());
+      end
+      if (alloc_ok && int'(start_queue_model) < Queues) begin
+        model_queue[start_queue_model].push_back(alloc_cell);
+        model_owned[alloc_cell] = 1'b1;
+        model_free[alloc_cell[RowWidth]]--;
+      end
+      if (free_valid && model_owned[free_cell]) begin
+        model_owned[free_cell] = 1'b0;
+        model_free[free_cell[RowWidth]]++;
+      end
+      for (int queue = 0; queue < Queues; queue++) begin
+        model_size[queue] = CountWidth'(model_queue[queue].size());
+        model_head[queue] = (model_queue[queue].size() != 0) ? model_queue[queue][0] : '0;
+      end
+
+      // reservations and cells in progress
+      for (int writer = 0; writer < Writers; writer++) begin
+        if (wr_at_start[writer] && wr_valid[writer] && wr_first[writer]) begin
+          if (!OutputMode && model_reserved != '0) model_reserved--;
+          model_pending[writer] = 1'b0;
+          model_in_cell[writer] = 1'b1;
+          beats_left[writer]    = CellBeats - 1;
+        end else if (beats_left[writer] != 0) begin
+          beats_left[writer]--;
+          if (beats_left[writer] == 0) model_in_cell[writer] = 1'b0;
+        end
+      end
+      for (int writer = 0; writer < Writers; writer++) begin
+        if (!OutputMode && wr_reserve[writer] && reserve_ready[writer]) begin
+          model_reserved++;
+          model_pending[writer] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [SumWidth-1:0] design_sum;
+  logic [ Readers-1:0] reader_bits;
+
+  always_comb begin
+    reader_bits = rd_active;
+    design_sum  = SumWidth'(free_count[0]) + SumWidth'(free_count[1]) + SumWidth'(queued_count);
+    for (int reader = 0; reader < Readers; reader++) begin
+      design_sum += SumWidth'(reader_bits[reader]);
+    end
+  end
+
+  // the model resets at the same edges as the design, and properties look at cycles whose
+  // sampled reset is low, because the drivers may do anything while reset is high
+
+  // banks
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank_check
+    assert property (@(posedge clk) disable iff (rst)
+        !rst |-> !(bank_write[bank] && bank_read[bank]))
+    else $error("bank %0d written and read in one cycle", bank);
+  end
+
+  // ownership of read cells
+  for (genvar reader = 0; reader < Readers; reader++) begin : gen_reader_check
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && rd_reading[reader] |-> model_owned[rd_cell_now[reader]])
+    else $error("reader %0d reads cell %0h that is not owned", reader, rd_cell_now[reader]);
+
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && rd_request[reader] |-> rd_at_start[reader])
+    else $error("reader %0d requests outside its beat-0 cycle", reader);
+
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && rd_grant[reader] |-> rd_request[reader] && rd_at_start[reader])
+    else $error("reader %0d granted without a request", reader);
+
+    if (!OutputMode) begin : gen_im
+      assert property (@(posedge clk) disable iff (rst)
+          !rst && rd_request[reader] && rd_at_start[reader] |->
+          int'(rd_queue[reader]) < Queues && model_size[rd_queue[reader]] != '0)
+      else $error("reader %0d requests empty queue %0d", reader, rd_queue[reader]);
+    end else begin : gen_om
+      assert property (@(posedge clk) disable iff (rst)
+          !rst && rd_grant[reader] |-> int'(rd_queue[reader]) < Queues
+          && model_size[rd_queue[reader]] != '0)
+      else $error("reader %0d granted on empty queue %0d", reader, rd_queue[reader]);
+    end
+  end
+
+  // fifo order
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && read_ok |-> int'(read_queue_model) < Queues && model_size[read_queue_model] != '0
+      && head_cell == model_head[read_queue_model])
+  else
+    $error(
+        "queue %0d dequeues cell %0h, expected %0h",
+        read_queue_model,
+        head_cell,
+        model_head[read_queue_model]
+    );
+
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && read_request_model && int'(read_queue_model) < Queues
+      && model_size[read_queue_model] != '0 && !(OutputMode && start_valid) |-> read_ok)
+  else $error("request for non-empty queue %0d not served", read_queue_model);
+
+  // allocation and freeing
+  assert property (@(posedge clk) disable iff (rst) !rst && alloc_ok |-> !model_owned[alloc_cell])
+  else $error("cell %0h allocated while owned", alloc_cell);
+
+  assert property (@(posedge clk) disable iff (rst) !rst && free_valid |-> model_owned[free_cell])
+  else $error("cell %0h freed while not owned", free_cell);
+
+  // conservation
+  assert property (@(posedge clk) disable iff (rst) !rst |-> design_sum == SumWidth'(Capacity))
+  else $error("free, queued and in-transfer cells sum to %0d", design_sum);
+
+  assert property (@(posedge clk) disable iff (rst)
+      !rst |-> CountWidth'(free_count[0]) == model_free[0]
+      && CountWidth'(free_count[1]) == model_free[1])
+  else
+    $error(
+        "free rows %0d and %0d, expected %0d and %0d",
+        free_count[0],
+        free_count[1],
+        model_free[0],
+        model_free[1]
+    );
+
+  // a starting writer always finds a row
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && start_valid && read_ok |-> !free_empty[~head_cell[RowWidth]])
+  else $error("writer forced into a full lane");
+
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && start_valid && int'(start_queue_model) < Queues |-> alloc_ok)
+  else $error("starting cell for queue %0d not allocated", start_queue_model);
+
+  // reservations
+  if (!OutputMode) begin : gen_reserve_check
+    assert property (@(posedge clk) disable iff (rst)
+        !rst |-> model_reserved <= CountWidth'(free_count[0])
+        && model_reserved <= CountWidth'(free_count[1]))
+    else
+      $error(
+          "%0d reservations exceed free rows %0d and %0d",
+          model_reserved,
+          free_count[0],
+          free_count[1]
+      );
+
+    for (genvar writer = 0; writer < Writers; writer++) begin : gen_writer_reserve
+      assert property (@(posedge clk) disable iff (rst)
+          !rst && wr_reserve[writer] |-> reserve_ready[writer])
+      else $error("writer %0d reserves without reserve_ready", writer);
+
+      assert property (@(posedge clk) disable iff (rst)
+          !rst && wr_reserve[writer] && reserve_ready[writer] |-> !model_pending[writer]
+          || (wr_at_start[writer] && wr_valid[writer] && wr_first[writer]))
+      else $error("writer %0d holds two reservations", writer);
+
+      assert property (@(posedge clk) disable iff (rst)
+          !rst && wr_at_start[writer] && wr_valid[writer] && wr_first[writer]
+          |-> model_pending[writer])
+      else $error("writer %0d starts a cell without a reservation", writer);
+    end
+  end
+
+  // writer beats
+  for (genvar writer = 0; writer < Writers; writer++) begin : gen_writer_check
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && wr_valid[writer] && wr_first[writer] |-> wr_at_start[writer])
+    else $error("writer %0d starts outside its beat-0 cycle", writer);
+
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && wr_valid[writer] && !wr_first[writer]
+        |-> model_in_cell[writer] && !wr_at_start[writer])
+    else $error("writer %0d beat outside a cell", writer);
+
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && model_in_cell[writer] && !wr_at_start[writer] |-> wr_valid[writer])
+    else $error("writer %0d misses a beat", writer);
+  end
+
+endmodule
