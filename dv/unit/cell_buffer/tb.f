@@ -18,5 +18,6 @@ rtl/common/akm_cell_buffer_lists.sv
 rtl/common/akm_cell_buffer_read_stage.sv
 rtl/common/akm_cell_buffer_monitor.sv
 rtl/common/akm_cell_buffer.sv
+dv/bind/akm_cell_buffer_checker.sv
 dv/unit/cell_buffer/tb_cell_buffer_pkg.sv
 dv/unit/cell_buffer/tb_cell_buffer.sv

@@ -151,6 +151,16 @@ module tb_cell_buffer
       .regs      (regs)
   );
 
+  bind akm_cell_buffer akm_cell_buffer_checker #(
+      .Writers          (Writers),
+      .Readers          (Readers),
+      .Queues           (Queues),
+      .Capacity         (Capacity),
+      .OutputMode       (OutputMode),
+      .WriterPhaseOffset(WriterPhaseOffset),
+      .ReaderPhaseOffset(ReaderPhaseOffset)
+  ) u_checker (.*);
+
   // test knobs
   string test_name;
   int    traffic_cycles;
