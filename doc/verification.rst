@@ -44,9 +44,11 @@ The cycle timing of the inputs follows the VOQ manager description.
    * - credit message in cycle ``t`` (``valid``, not ``reply``, good parity,
        ``source`` below ``K``)
      - credits at the end of ``t+1``
-   * - scheduler enable and iterations
-     - the values in cycle 7 apply to the sample and the phase 1 of the next
-       slot
+   * - scheduler enable
+     - the value in cycle 7 applies to the sample taken at the end of that
+       cycle
+   * - iterations
+     - the value in cycle 0 applies to the phase 1 of that slot
    * - dispatch of a cell
      - occupancy and in flight fall at the end of cycle 0 of the data slot
 
@@ -147,7 +149,8 @@ modules are modelled by their timing alone: beat 0 of a cell dispatched on
 link ``r`` is written in the OM ``ImToOmLatency`` cycles after its IM read,
 the egress reader of OP(j,h) starts one cell per slot in slot cycle ``h`` and
 no earlier than 2 cycles after that write, and the credit message is on the
-bus 1 cycle after the last beat is read. Delivered throughput is the number of
+bus 12 cycles after the egress read of beat 0 (the freed pulse 10 cycles
+after the read, and the earliest message 2 cycles after the pulse). Delivered throughput is the number of
 cells started by egress readers in the measured slots divided by
 ``64`` times the number of measured slots.
 
@@ -160,13 +163,13 @@ cells started by egress readers in the measured slots divided by
      - lost requests per regular grant
      - target
    * - CRRD
-     - 71.75%
-     - 298,196 of 1,216,397
+     - 71.83%
+     - 296,793 of 1,216,397
      - 0.39
      - 94%, not met
    * - CMSD
-     - 76.82%
-     - 233,200 of 1,216,397
+     - 76.96%
+     - 231,266 of 1,216,397
      - 0.30
      - 94%, not met
    * - CRRD-OG
@@ -184,18 +187,21 @@ with ``scheme`` set to ``crrd``, ``cmsd`` or ``crrdog``. A run takes about
 ``traffic_seed`` plusargs change the traffic, and ``ports``, ``links`` and
 ``modules`` set ``N``, ``M`` and ``K``. At the layout size
 (``N = M = K = 4``, same load and slots) the three builds deliver 76.71%
-(CRRD), 71.40% (CMSD) and 95.06% (CRRD-OG).
+(CRRD), 71.40% (CMSD) and 95.07% (CRRD-OG).
 
-At 80% and 90% load the same runs deliver 71.65% and 71.81% (CRRD) and
-73.30% and 76.19% (CMSD), so both builds saturate below the offered load and
+At 80% and 90% load the same runs deliver 71.82% and 71.85% (CRRD) and
+73.55% and 76.56% (CMSD), so both builds saturate below the offered load and
 the IM buffers fill. Conflicts in the CMs are the limit. Phase 1 of matching
 ``s+1`` runs on pointers that do not include the grants of matching ``s``, so
 consecutive matchings repeat the same choices, and the desynchronization of
 the pointers that section 3 of the reference relies on is lost for every
-other matching. Two runs of modified copies of the model, kept outside the
-repository, support this over 500 warm-up and 2,000 measured slots. With 64
-credits per pair CRRD still delivered 72.45%. With phase 1 seeing the pointer
-moves of the previous matching, which the slot pipeline cannot do, CRRD
-delivered 88.42% and CMSD 94.02%. In CRRD-OG every lost request received an
-open grant, 95% of them were taken, and the open grants fill the outputs that
-the conflicts leave free.
+other matching. Runs of modified copies of the model, kept outside the
+repository, with the same traffic and slots support this. With 64 credits
+per pair CRRD still delivered 72.19%. With phase 1 seeing the pointer moves
+of the previous matching, which the slot pipeline cannot do, CRRD delivered
+87.40% and CMSD 94.82%. A separate, simplified implementation of the two
+schemes (no credits, arrivals counted at the slot start, 500 warm-up and
+3,000 measured slots), also kept outside the repository, gave 72.21% for CRRD
+and 76.47% for CMSD with the lag and 87.76% for CRRD without it. In CRRD-OG
+every lost request received an open grant, 96% of them were taken, and the
+open grants fill the outputs that the conflicts leave free.

@@ -177,8 +177,14 @@ package akm_model_pkg;
       credit_arrivals.push_back(update);
     endfunction
 
-    // end of one clock cycle, last_cycle marks slot cycle 7
-    function void tick(bit last_cycle);
+    // end of one clock cycle
+    function void tick(int slot_cycle);
+      bit last_cycle;
+      last_cycle = slot_cycle == LastSlotCycle;
+
+      // the matcher takes the iteration count at the end of cycle 0
+      if (slot_cycle == 0) active_iterations = iterations;
+
       foreach (reads[index]) begin
         occupancy[reads[index].module_index][reads[index].queue]--;
         inflight[reads[index].module_index][reads[index].queue]--;
@@ -205,7 +211,6 @@ package akm_model_pkg;
     endfunction
 
     function void take_sample();
-      active_iterations = iterations;
       for (int i = 0; i < k; i++) begin
         eligible[i] = '0;
         for (int v = 0; v < queues; v++) begin

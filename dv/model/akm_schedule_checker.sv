@@ -110,10 +110,8 @@ module akm_schedule_checker
         end
       end
 
-      if (cycle == LastSlotCycle) begin
-        model.configure(int'(iterations_minus_one) + 1, sched_enable);
-      end
-      model.tick(cycle == LastSlotCycle);
+      model.configure(int'(iterations_minus_one) + 1, sched_enable);
+      model.tick(cycle);
     end
   end
 

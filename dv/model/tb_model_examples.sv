@@ -25,7 +25,7 @@ module tb_model_examples;
 
   function automatic void run_cycles(int count);
     for (int cycle = 0; cycle < count; cycle++) begin
-      model.tick(slot_cycle == LastSlotCycle);
+      model.tick(slot_cycle);
       slot_cycle = (slot_cycle + 1) % SlotCycles;
     end
   endfunction

@@ -10,8 +10,9 @@ module tb_model_only;
   localparam int OmWriteDelay = ImToOmLatency;
   // earliest egress read of beat 0 after its om write
   localparam int EgressReadDelay = 2;
-  // credit message on the bus after the cell's last beat is read
-  localparam int CreditDelay = 1;
+  // egress read of beat 0 to the freed pulse, and the pulse to its credit message on the bus
+  localparam int FreedDelay = 10;
+  localparam int CreditSendDelay = 2;
 
   typedef struct {
     longint cycle;
@@ -75,7 +76,7 @@ module tb_model_only;
       if (output_queue[port].size() == 0) continue;
       if (output_queue[port][0].cycle + EgressReadDelay > cycle_count) continue;
       credit_message.source = output_queue[port][0].source;
-      credit_message.cycle  = cycle_count + CellBeats - 1 + CreditDelay;
+      credit_message.cycle  = cycle_count + FreedDelay + CreditSendDelay;
       void'(output_queue[port].pop_front());
       credit_queue[port].push_back(credit_message);
       if (measure) delivered++;
@@ -157,7 +158,7 @@ module tb_model_only;
         admit_arrivals(slot_cycle, measure);
         serve_outputs(slot_cycle, measure);
         send_credits();
-        model.tick(slot_cycle == LastSlotCycle);
+        model.tick(slot_cycle);
         if (slot_cycle == LastSlotCycle) begin
           collect_dispatch(slot + 1 >= warmup_slots && slot + 1 < warmup_slots + measured_slots);
         end
