@@ -24,7 +24,7 @@ module akm_cell_buffer_lists #(
   logic [Queues-1:0] nonempty;
   logic [CellWidth-1:0] head[Queues];
   logic [CellWidth-1:0] tail[Queues];
-  logic [CellWidth-1:0] next_cell[2][RowsPerLane];
+  logic [CellWidth-1:0] lane_next[2];
 
   logic lookup_in_range;
   logic enqueue_in_range;
@@ -47,7 +47,7 @@ module akm_cell_buffer_lists #(
   assign lookup_cell      = head[lookup_queue];
   assign lookup_tail      = tail[lookup_queue];
   assign dequeue_single   = (lookup_cell == lookup_tail);
-  assign dequeue_next     = next_cell[lookup_cell[RowWidth]][lookup_cell[RowWidth-1:0]];
+  assign dequeue_next     = lane_next[lookup_cell[RowWidth]];
 
   assign enqueue_tail     = tail[enqueue_queue];
   assign enqueue_nonempty = nonempty[enqueue_queue];
@@ -83,14 +83,20 @@ module akm_cell_buffer_lists #(
   end
 
   // next pointers, written at the old tail
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        for (int row = 0; row < RowsPerLane; row++) next_cell[lane][row] <= '0;
+  // each lane keeps its own array, so neither passes the memory size that synthesis maps to RAM
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_lane
+    logic [CellWidth-1:0] next_cell[RowsPerLane];
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        for (int row = 0; row < RowsPerLane; row++) next_cell[row] <= '0;
+      end else if (enqueue && enqueue_in_range && enqueue_nonempty
+                   && enqueue_tail[RowWidth] == lane[0]) begin
+        next_cell[enqueue_tail[RowWidth-1:0]] <= enqueue_cell;
       end
-    end else if (enqueue && enqueue_in_range && enqueue_nonempty) begin
-      next_cell[enqueue_tail[RowWidth]][enqueue_tail[RowWidth-1:0]] <= enqueue_cell;
     end
+
+    assign lane_next[lane] = next_cell[lookup_cell[RowWidth-1:0]];
   end
 
   always_ff @(posedge clk) begin
