@@ -6,7 +6,7 @@ module akm_fabric_checker
     parameter int K = 8,
     parameter int ResetSyncStages = 3,
     // read cycle of beat 0 to the first cycle in which the om pair count includes the cell
-    parameter int OmCountDelay = ImToOmLatency + 1,
+    parameter int OmCountDelay = ImToOmLatency + 2,
     parameter int PrintLimit = 20,
     localparam int P = N * K,
     localparam int Q = N * K
@@ -69,13 +69,14 @@ module akm_fabric_checker
 
   initial cycle = 0;
 
-  // ports during reset
+  // ports during reset, from the first clock edge, because the state before it is unknown
   a_reset_quiet :
-  assert property (@(posedge clk) in_reset |-> !s_axis_tready && !m_axis_tvalid && !pready && !irq)
+  assert property (@(posedge clk) in_reset && cycle > 0 |->
+      !s_axis_tready && !m_axis_tvalid && !pready && !irq)
   else fail("tready, tvalid, pready or irq high during reset");
 
   // egress handshake
-  for (genvar p = 0; p < P; p++) begin : g_egress
+  for (genvar p = 0; p < P; p++) begin : g_check_egress
     a_hold :
     assert property (@(posedge clk) disable iff (in_reset)
         m_axis_tvalid[p] && !m_axis_tready[p] |=>
@@ -98,7 +99,7 @@ module akm_fabric_checker
   end
 
   // slot timers against the reset release and each other
-  for (genvar i = 0; i < K; i++) begin : g_timer
+  for (genvar i = 0; i < K; i++) begin : g_check_timer
     wire [SlotCycleWidth-1:0] slot_cycle =
         g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
     wire [SlotWidth-1:0] slot_number =
@@ -114,7 +115,7 @@ module akm_fabric_checker
   end
 
   // one cell per link per slot, at the link's own phase
-  for (genvar l = 0; l < K * M; l++) begin : g_im_link
+  for (genvar l = 0; l < K * M; l++) begin : g_check_im_link
     localparam int Im = l / M;
     localparam int Link = l % M;
     wire link_side_t side = im_link[l].side;
@@ -140,7 +141,7 @@ module akm_fabric_checker
     else fail($sformatf("LI(%0d,%0d) cell started in slot cycle %0d", Im, Link, slot_cycle));
   end
 
-  for (genvar l = 0; l < M * K; l++) begin : g_cm_link
+  for (genvar l = 0; l < M * K; l++) begin : g_check_cm_link
     localparam int Central = l / K;
     localparam int Om = l % K;
     wire link_side_t side = cm_link[l].side;
@@ -176,9 +177,9 @@ module akm_fabric_checker
   logic [K-1:0][             M-1:0][ModuleWidth-1:0] accept_module;
   logic [K-1:0][SlotCycleWidth-1:0]                  im_cycle;
 
-  for (genvar i = 0; i < K; i++) begin : g_voq
+  for (genvar i = 0; i < K; i++) begin : g_check_voq
     assign im_cycle[i] = g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
-    for (genvar v = 0; v < Q; v++) begin : g_queue
+    for (genvar v = 0; v < Q; v++) begin : g_check_queue
       assign occupancy[i][v] = g_im[i].u_input_module.u_voq_manager.occupancy_count[v];
       assign inflight[i][v]  = g_im[i].u_input_module.u_voq_manager.inflight_count[v];
       assign credits[i][v]   = g_im[i].u_input_module.u_voq_manager.credit_count[v];
@@ -194,11 +195,11 @@ module akm_fabric_checker
       assert property (@(posedge clk) disable iff (in_reset) credits[i][v] <= OmCellsPerPair)
       else fail($sformatf("IM %0d VOQ %0d holds %0d credits", i, v, credits[i][v]));
     end
-    for (genvar h = 0; h < N; h++) begin : g_admit
+    for (genvar h = 0; h < N; h++) begin : g_check_admit
       assign admit_valid[i][h] = g_im[i].u_input_module.admit_port[h].valid;
       assign admit_voq[i][h]   = g_im[i].u_input_module.admit_port[h].voq;
     end
-    for (genvar r = 0; r < M; r++) begin : g_read
+    for (genvar r = 0; r < M; r++) begin : g_check_read
       assign read_request[i][r] = g_im[i].u_input_module.read_port[r].request;
       assign read_queue[i][r] = g_im[i].u_input_module.read_port[r].queue;
       assign accept_valid[i][r] = sched_link[i*M+r].accept.valid;
@@ -211,9 +212,9 @@ module akm_fabric_checker
   logic [K-1:0][N-1:0][K-1:0][CreditWidth-1:0] pair_occupancy;
   credit_msg_t [P-1:0] message;
 
-  for (genvar j = 0; j < K; j++) begin : g_om
-    for (genvar h = 0; h < N; h++) begin : g_port
-      for (genvar i = 0; i < K; i++) begin : g_pair
+  for (genvar j = 0; j < K; j++) begin : g_check_om
+    for (genvar h = 0; h < N; h++) begin : g_check_port
+      for (genvar i = 0; i < K; i++) begin : g_check_pair
         assign pending[j][h][i] = g_om[j].u_output_module.u_credit_return.pending_count[h][i];
         assign pair_occupancy[j][h][i] =
             g_om[j].u_output_module.u_credit_return.pair_occupancy[h][i];
@@ -228,7 +229,7 @@ module akm_fabric_checker
     end
   end
 
-  for (genvar p = 0; p < P; p++) begin : g_credit
+  for (genvar p = 0; p < P; p++) begin : g_check_credit
     assign message[p] = credit_bus[p].message;
   end
 

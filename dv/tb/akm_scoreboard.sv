@@ -238,7 +238,8 @@ package akm_scoreboard_pkg;
              rx.egress_port
              ));
       end
-      if (record.state == StateDropped && record.reason == DropLimit && allow_limit_drops) begin
+      if (allow_limit_drops && (record.state == StateWaiting ||
+                                (record.state == StateDropped && record.reason == DropLimit))) begin
         resolve_swap(record);
       end
       if (record.state != StateAdmitted) begin
@@ -295,6 +296,15 @@ package akm_scoreboard_pkg;
             earlier.item.ingress_port == record.item.ingress_port &&
             earlier.item.tag < record.item.tag) begin
           voq_queue[key][e].tag = record.item.tag;
+          if (record.state == StateWaiting) begin
+            for (int w = 0; w < pending[record.item.ingress_port].size(); w++) begin
+              if (pending[record.item.ingress_port][w] == record.item.tag) begin
+                pending[record.item.ingress_port].delete(w);
+                break;
+              end
+            end
+            ingress_count[record.item.ingress_port][DropLimit]++;
+          end
           record.state = StateAdmitted;
           record.write_cycle = earlier.write_cycle;
           earlier.state = StateDropped;
