@@ -30,8 +30,6 @@ common/akm_cell_buffer.sv
 im/akm_ingress_port.sv
 im/akm_voq_phase2.sv
 im/akm_voq_open_grant.sv
-im/akm_voq_phase2.sv
-im/akm_voq_open_grant.sv
 im/akm_voq_manager.sv
 im/akm_matcher_pointers.sv
 im/akm_matcher_crrd_grant.sv

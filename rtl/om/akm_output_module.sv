@@ -43,6 +43,7 @@ module akm_output_module
   akm_buf_status_if #(.RowWidth(BufferRowWidth)) buffer_status ();
   akm_credit_event_if freed[Ports] ();
   akm_credit_event_if lost[Links] ();
+  akm_credit_event_if arrived[Links] ();
   akm_event_if unit_events[EventSources] ();
   akm_reg_if unit_regs[RegSlaves] ();
 
@@ -50,6 +51,7 @@ module akm_output_module
   for (genvar link_index = 0; link_index < Links; link_index++) begin : g_receiver
     akm_link_receiver #(
         .Modules    (Modules),
+        .Ports      (Ports),
         .Links      (Links),
         .ModuleIndex(ModuleIndex),
         .LinkIndex  (link_index),
@@ -61,6 +63,7 @@ module akm_output_module
         .notices     (notices),
         .buffer_write(write_port[link_index]),
         .lost        (lost[link_index]),
+        .arrived     (arrived[link_index]),
         .events      (unit_events[link_index])
     );
   end
@@ -118,9 +121,10 @@ module akm_output_module
   ) u_credit_return (
       .clk   (clk),
       .rst   (rst),
-      .freed (freed),
-      .lost  (lost),
-      .credit(credits)
+      .freed  (freed),
+      .lost   (lost),
+      .arrived(arrived),
+      .credit (credits)
   );
 
   akm_event_merge #(

@@ -126,11 +126,10 @@ module akm_fabric
         .link_in (cm_in[cm*K+:K]),
         .link_out(cm_link[cm*K+:K]),
         .control (control),
-        .events  (module_events[K+cm]),
-        .regs    (unit_regs[K+cm])
+        .events        (module_events[K+cm]),
+        .event_overflow(event_overflow[K+cm]),
+        .regs          (unit_regs[K+cm])
     );
-
-    assign event_overflow[K+cm] = 1'b0;
   end
 
   for (genvar om = 0; om < K; om++) begin : g_om
