@@ -31,7 +31,7 @@ elab: tools $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	$(ELAB_CHECK_SCRIPT) $(TOP) rtl/builds/akm_$*.f $(BUILD_DIR)/elab/$*.log $(MACRO_NAMES)
+	$(ELAB_CHECK_SCRIPT) $(TOP) rtl/builds/akm_$*.f $(BUILD_DIR)/elab/$*.log $(wildcard dv/sram/fakeram7_*.sv)
 
 # test: self-checking unit and top-level regression
 test: tools

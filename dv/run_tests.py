@@ -11,8 +11,8 @@ import subprocess
 import sys
 import time
 
-PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
-FAIL_LINE = re.compile(r"^\s*TEST FAILED\b|^\s*%?ERROR\b|^\s*%Error|assertion failed", re.MULTILINE | re.IGNORECASE)
+PASS_LINE = re.compile(r"^\s*(TEST PASSED|PASS)\b", re.MULTILINE)
+FAIL_LINE = re.compile(r"^\s*(TEST FAILED|FAIL)\b|^\s*%?ERROR\b|^\s*%Error|assertion failed", re.MULTILINE | re.IGNORECASE)
 
 
 def parse_table(path, selected):
