@@ -76,12 +76,13 @@ module akm_credit_return
   end
 
   // one message per port and cycle, round robin over the sources with credits
-  logic [Ports-1:0][    Modules-1:0] send_request;
-  logic [Ports-1:0]                  send_valid;
-  logic [Ports-1:0][    Modules-1:0] send_grant;
-  logic [Ports-1:0][SourceWidth-1:0] send_source;
-  logic [Ports-1:0][SourceWidth-1:0] send_pointer;
-  logic [Ports-1:0][ EpochWidth-1:0] port_epoch;
+  logic        [Ports-1:0][    Modules-1:0] send_request;
+  logic        [Ports-1:0]                  send_valid;
+  logic        [Ports-1:0][    Modules-1:0] send_grant;
+  logic        [Ports-1:0][SourceWidth-1:0] send_source;
+  logic        [Ports-1:0][SourceWidth-1:0] send_pointer;
+  logic        [Ports-1:0][ EpochWidth-1:0] port_epoch;
+  credit_msg_t [Ports-1:0]                  credit_message;
 
   // resynchronization is not built, so every port stays in epoch 0
   assign port_epoch = '0;
@@ -103,6 +104,8 @@ module akm_credit_return
 
     credit_msg_t message;
 
+    assign credit[port].message = credit_message[port];
+
     always_comb begin
       message        = '0;
       message.valid  = send_valid[port];
@@ -116,10 +119,10 @@ module akm_credit_return
 
     always_ff @(posedge clk) begin
       if (rst) begin
-        credit[port].message <= '0;
+        credit_message[port] <= '0;
         send_pointer[port]   <= '0;
       end else begin
-        credit[port].message <= message;
+        credit_message[port] <= message;
         if (send_valid[port]) begin
           send_pointer[port] <= (int'(send_source[port]) == Modules - 1) ? '0
               : send_source[port] + 1'b1;

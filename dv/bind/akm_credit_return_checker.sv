@@ -1,0 +1,59 @@
+module akm_credit_return_checker
+  import akm_pkg::*;
+#(
+    parameter int Modules = 8,
+    parameter int Ports   = 8
+) (
+    input logic                                                  clk,
+    input logic                                                  rst,
+    input credit_msg_t [Ports-1:0]                               message,
+    input logic        [Ports-1:0][Modules-1:0][CreditWidth-1:0] pending_count,
+    input logic        [Ports-1:0][Modules-1:0][CreditWidth-1:0] pair_occupancy
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    // well-formed credit messages, all zeros when idle
+    a_parity :
+    assert property (message[port].valid |-> message[port].parity == credit_parity(message[port]));
+    a_count_range :
+    assert property (message[port].valid |->
+        (message[port].count != '0) && (message[port].count <= CreditWidth'(OmCellsPerPair)));
+    a_credit_only :
+    assert property (message[port].valid |-> !message[port].reply);
+    a_source_range :
+    assert property (message[port].valid |-> int'(message[port].source) < Modules);
+    a_idle_zero :
+    assert property (!message[port].valid |-> message[port] == '0);
+    a_known :
+    assert property (!$isunknown(message[port]));
+
+    for (genvar source = 0; source < Modules; source++) begin : g_source
+      // the message carries the whole pending count of its pair
+      a_count_sent :
+      assert property (message[port].valid && (int'(message[port].source) == source) |->
+          message[port].count == $past(
+          pending_count[port][source]
+      ));
+      a_pending_range :
+      assert property (pending_count[port][source] <= CreditWidth'(OmCellsPerPair));
+      a_occupancy_range :
+      assert property (pair_occupancy[port][source] <= CreditWidth'(OmCellsPerPair));
+    end
+  end
+
+endmodule
+
+bind akm_credit_return akm_credit_return_checker #(
+    .Modules(Modules),
+    .Ports  (Ports)
+) u_credit_return_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .message       (credit_message),
+    .pending_count (pending_count),
+    .pair_occupancy(pair_occupancy)
+);
