@@ -10,7 +10,7 @@ JOBS        ?= $(shell nproc)
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 tools:
 	@for tool in $(REQUIRED_TOOLS) verilator slang python3; do \
@@ -57,3 +57,7 @@ model-%:
 	cc -O2 -mcx16 -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c -lpthread
 	timeout 300 $(BUILD_DIR)/model/$* | tee $(BUILD_DIR)/model/$*.log | tail -4
 	grep -q "No error found" $(BUILD_DIR)/model/$*.log
+
+# mutants: planted test bugs of the table, each run on a copy against its test
+mutants: tools
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --work $(BUILD_DIR)/mutants

@@ -101,7 +101,8 @@ def main():
 
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
-    taken = {tuple(line.split("\t")[2:4]) for line in existing[1:]}
+    rows_so_far = [line for line in existing if line and not line.startswith("#")]
+    taken = {tuple(line.split("\t")[2:4]) for line in rows_so_far[1:]}
     rows = [row for row in candidate_lines(UNITS) if (row[1], str(row[2])) not in taken]
     control = [row for row in rows if row[5] == "control"]
     data = [row for row in rows if row[5] == "data"]
@@ -109,7 +110,7 @@ def main():
     drawn += shuffled(data, args.count - args.count // 2, args.seed)
 
     lines = existing or ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(lines)
+    next_id = len(rows_so_far) if rows_so_far else 1
     for unit, path, number, _, (old, new), kind in drawn:
         lines.append(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old.strip()}\t{new.strip()}\t-")
         next_id += 1
