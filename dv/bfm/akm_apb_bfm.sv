@@ -33,7 +33,8 @@ module akm_apb_bfm (
   task automatic transfer(input logic write, input logic [15:0] address,
                           input logic [31:0] write_data, output logic [31:0] read_data,
                           output logic error);
-    int waits;
+    int   waits;
+    logic ready;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -43,19 +44,21 @@ module akm_apb_bfm (
     pprot   <= 3'b000;
     @(posedge clk);
     penable <= 1'b1;
-    @(posedge clk);
     waits = 0;
-    while (!pready) begin
+    forever begin
+      @(negedge clk);
+      ready = pready;
+      read_data = prdata;
+      error = pslverr;
+      @(posedge clk);
+      if (ready) break;
       waits++;
       if (waits > ReadyTimeout) begin
         $error("apb: no pready %0d cycles after access to 0x%03h", ReadyTimeout, address);
         errors++;
         break;
       end
-      @(posedge clk);
     end
-    read_data = prdata;
-    error = pslverr;
     last_wait_states = waits;
     accesses++;
     psel    <= 1'b0;

@@ -28,36 +28,35 @@ module akm_axis_sink_bfm
     endcase
   endfunction
 
+  // sampled between clock edges, driven after them
   initial begin
     akm_rx_cell item;
     tready = 1'b0;
     beat_count = 0;
     forever begin
-      @(posedge clk);
+      @(negedge clk);
       if (!rst_n) begin
         beat_count = 0;
-        tready <= 1'b0;
-      end else begin
-        if (tvalid && tready) begin
-          if (beat_count == 0) first_cycle = cycle;
-          if (beat_count < CellBeats) collected[BeatWidth*beat_count+:BeatWidth] = tdata;
-          beat_count++;
-          control.beats++;
-          if (tlast) begin
-            item = new();
-            item.data = collected;
-            item.beats = beat_count;
-            item.tuser = tuser;
-            item.egress_port = Port;
-            item.first_cycle = first_cycle;
-            item.last_cycle = cycle;
-            control.received.push_back(item);
-            control.cells++;
-            beat_count = 0;
-          end
+      end else if (tvalid && tready) begin
+        if (beat_count == 0) first_cycle = cycle;
+        if (beat_count < CellBeats) collected[BeatWidth*beat_count+:BeatWidth] = tdata;
+        beat_count++;
+        control.beats++;
+        if (tlast) begin
+          item = new();
+          item.data = collected;
+          item.beats = beat_count;
+          item.tuser = tuser;
+          item.egress_port = Port;
+          item.first_cycle = first_cycle;
+          item.last_cycle = cycle;
+          control.received.push_back(item);
+          control.cells++;
+          beat_count = 0;
         end
-        tready <= next_ready();
       end
+      @(posedge clk);
+      tready <= rst_n ? next_ready() : 1'b0;
     end
   end
 

@@ -14,9 +14,12 @@ module akm_axis_source_bfm
 );
 
   akm_source_control control = new();
+  longint            beat_cycle;
 
   // present one beat and wait for its handshake
+  // present one beat and wait for its handshake, sampled between clock edges
   task automatic drive_beat(input beat_t data, input logic last, output bit done);
+    bit taken;
     while (control.gap_percent > 0 && int'($urandom_range(
         99
     )) < control.gap_percent && !control.abort_request) begin
@@ -26,9 +29,14 @@ module akm_axis_source_bfm
     tvalid <= 1'b1;
     tdata  <= data;
     tlast  <= last;
-    @(posedge clk);
-    while (!tready && !control.abort_request) @(posedge clk);
-    done = !control.abort_request;
+    taken = 0;
+    while (!taken && !control.abort_request) begin
+      @(negedge clk);
+      taken = tready;
+      beat_cycle = cycle;
+      @(posedge clk);
+    end
+    done = taken && !control.abort_request;
   endtask
 
   // a framing fault ends the cell early with tlast
@@ -39,9 +47,9 @@ module akm_axis_source_bfm
     for (int b = 0; b < beats; b++) begin
       drive_beat(beat_of(item.data, b % CellBeats), b == beats - 1, done);
       if (!done) break;
-      if (b == 0) item.first_cycle = cycle;
+      if (b == 0) item.first_cycle = beat_cycle;
       if (b == beats - 1) begin
-        item.last_cycle = cycle;
+        item.last_cycle = beat_cycle;
         item.sent = 1;
         control.cells_sent++;
         control.completed.push_back(item);

@@ -71,14 +71,14 @@ module akm_fabric_checker
 
   // ports during reset, from the first clock edge, because the state before it is unknown
   a_reset_quiet :
-  assert property (@(posedge clk) in_reset && cycle > 0 |->
+  assert property (@(negedge clk) in_reset && cycle > 0 |->
       !s_axis_tready && !m_axis_tvalid && !pready && !irq)
   else fail("tready, tvalid, pready or irq high during reset");
 
   // egress handshake
   for (genvar p = 0; p < P; p++) begin : g_check_egress
     a_hold :
-    assert property (@(posedge clk) disable iff (in_reset)
+    assert property (@(negedge clk) disable iff (in_reset)
         m_axis_tvalid[p] && !m_axis_tready[p] |=>
         m_axis_tvalid[p] && $stable(
         m_axis_tdata[p]
@@ -90,7 +90,7 @@ module akm_fabric_checker
     else fail($sformatf("egress port %0d changed a beat that was not taken", p));
 
     a_known :
-    assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
+    assert property (@(negedge clk) disable iff (in_reset) !$isunknown(
         m_axis_tvalid[p]
     ) && !$isunknown(
         s_axis_tready[p]
@@ -106,11 +106,11 @@ module akm_fabric_checker
         g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_number;
 
     a_slot_cycle :
-    assert property (@(posedge clk) disable iff (in_reset) slot_cycle == expected_cycle)
+    assert property (@(negedge clk) disable iff (in_reset) slot_cycle == expected_cycle)
     else fail($sformatf("IM %0d slot cycle %0d, expected %0d", i, slot_cycle, expected_cycle));
 
     a_slot_number :
-    assert property (@(posedge clk) disable iff (in_reset) slot_number == expected_slot)
+    assert property (@(negedge clk) disable iff (in_reset) slot_number == expected_slot)
     else fail($sformatf("IM %0d slot %0d, expected %0d", i, slot_number, expected_slot));
   end
 
@@ -123,20 +123,20 @@ module akm_fabric_checker
         g_im[Im].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
 
     a_cell_length :
-    assert property (@(posedge clk) disable iff (in_reset)
+    assert property (@(negedge clk) disable iff (in_reset)
         side.valid && side.first |=> (side.valid && !side.first) [* CellBeats - 1])
     else
       fail($sformatf("LI(%0d,%0d) cell shorter than 8 beats or a second cell in the slot", Im, Link
            ));
 
     a_cell_start :
-    assert property (@(posedge clk) disable iff (in_reset) side.valid && !side.first |-> $past(
+    assert property (@(negedge clk) disable iff (in_reset) side.valid && !side.first |-> $past(
         side.valid
     ))
     else fail($sformatf("LI(%0d,%0d) beat outside a cell", Im, Link));
 
     a_cell_phase :
-    assert property (@(posedge clk) disable iff (in_reset)
+    assert property (@(negedge clk) disable iff (in_reset)
         side.valid && side.first |-> slot_cycle == SlotCycleWidth'((Link + ImToLinkLatency) % SlotCycles))
     else fail($sformatf("LI(%0d,%0d) cell started in slot cycle %0d", Im, Link, slot_cycle));
   end
@@ -147,20 +147,20 @@ module akm_fabric_checker
     wire link_side_t side = cm_link[l].side;
 
     a_cell_length :
-    assert property (@(posedge clk) disable iff (in_reset)
+    assert property (@(negedge clk) disable iff (in_reset)
         side.valid && side.first |=> (side.valid && !side.first) [* CellBeats - 1])
     else
       fail($sformatf(
            "LC(%0d,%0d) cell shorter than 8 beats or a second cell in the slot", Central, Om));
 
     a_cell_start :
-    assert property (@(posedge clk) disable iff (in_reset) side.valid && !side.first |-> $past(
+    assert property (@(negedge clk) disable iff (in_reset) side.valid && !side.first |-> $past(
         side.valid
     ))
     else fail($sformatf("LC(%0d,%0d) beat outside a cell", Central, Om));
 
     a_cell_phase :
-    assert property (@(posedge clk) disable iff (in_reset)
+    assert property (@(negedge clk) disable iff (in_reset)
         side.valid && side.first |-> expected_cycle == SlotCycleWidth'((Central + ImToCmOutLatency) % SlotCycles))
     else fail($sformatf("LC(%0d,%0d) cell started in slot cycle %0d", Central, Om, expected_cycle));
   end
@@ -185,14 +185,14 @@ module akm_fabric_checker
       assign credits[i][v]   = g_im[i].u_input_module.u_voq_manager.credit_count[v];
 
       a_backed :
-      assert property (@(posedge clk) disable iff (in_reset) inflight[i][v] <= occupancy[i][v])
+      assert property (@(negedge clk) disable iff (in_reset) inflight[i][v] <= occupancy[i][v])
       else
         fail($sformatf(
              "IM %0d VOQ %0d has %0d in flight and %0d cells", i, v, inflight[i][v], occupancy[i][v]
              ));
 
       a_credit_limit :
-      assert property (@(posedge clk) disable iff (in_reset) credits[i][v] <= OmCellsPerPair)
+      assert property (@(negedge clk) disable iff (in_reset) credits[i][v] <= OmCellsPerPair)
       else fail($sformatf("IM %0d VOQ %0d holds %0d credits", i, v, credits[i][v]));
     end
     for (genvar h = 0; h < N; h++) begin : g_check_admit
@@ -220,7 +220,7 @@ module akm_fabric_checker
             g_om[j].u_output_module.u_credit_return.pair_occupancy[h][i];
 
         a_pair_limit :
-        assert property (@(posedge clk) disable iff (in_reset)
+        assert property (@(negedge clk) disable iff (in_reset)
             pair_occupancy[j][h][i] <= OmCellsPerPair)
         else
           fail($sformatf(
@@ -349,7 +349,7 @@ module akm_fabric_checker
     end
   endfunction
 
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     if (in_reset) begin
       foreach (written[i, v]) written[i][v].delete();
       foreach (wire_cells[i, p]) wire_cells[i][p].delete();

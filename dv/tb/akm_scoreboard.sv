@@ -32,6 +32,7 @@ package akm_scoreboard_pkg;
     akm_cell_record records[int];
     int             pending           [] [$];
     akm_queue_entry voq_queue         [] [$];
+    int             limit_dropped     [] [$];
 
     // expected ingress counters per port and reason, egress counters per port
     longint         ingress_count     [] [6];
@@ -53,6 +54,7 @@ package akm_scoreboard_pkg;
       k = modules;
       ports = n * k;
       pending = new[ports];
+      limit_dropped = new[ports];
       voq_queue = new[ports * MaxPorts * MaxModules];
       ingress_count = new[ports];
       egress_count = new[ports];
@@ -238,10 +240,7 @@ package akm_scoreboard_pkg;
              rx.egress_port
              ));
       end
-      if (allow_limit_drops && (record.state == StateWaiting ||
-                                (record.state == StateDropped && record.reason == DropLimit))) begin
-        resolve_swap(record);
-      end
+      if (allow_limit_drops) realign(record);
       if (record.state != StateAdmitted) begin
         fail($sformatf(
              "egress port %0d cell tag %0d delivered in state %s",
@@ -277,6 +276,7 @@ package akm_scoreboard_pkg;
         void'(voq_queue[key].pop_front());
       end
       record.state = StateDelivered;
+      records.delete(tag);
       delivered++;
       if (rx.first_cycle - record.item.first_cycle > latency_worst) begin
         latency_worst = rx.first_cycle - record.item.first_cycle;
@@ -284,33 +284,75 @@ package akm_scoreboard_pkg;
       latency_sum += rx.first_cycle - record.item.first_cycle;
     endfunction
 
-    // a limit drop followed by an admission of a later cell of the same port and voq looks
-    // like the admission of the earlier one, so the two are exchanged when the later one leaves
-    function void resolve_swap(akm_cell_record record);
+    // A limit drop followed by an admission of a later cell of the same port and voq looks
+    // like the admission of the earlier cell. Cells of one port and voq leave in order, so a
+    // delivered cell shows that the earlier ones were dropped, and the admissions of that port
+    // and voq are handed on to the delivered cell and the ones after it.
+    function void realign(akm_cell_record record);
+      int port;
       int key;
-      akm_cell_record earlier;
-      key = record.item.ingress_port / n * (MaxPorts * MaxModules) + record.voq;
+      int slots[$];
+      int tags[$];
+      int next_slot;
+      bit moved;
+      akm_cell_record other;
+      port  = record.item.ingress_port;
+      key   = port / n * (MaxPorts * MaxModules) + record.voq;
+      moved = record.state != StateAdmitted;
       for (int e = 0; e < voq_queue[key].size(); e++) begin
-        earlier = records[voq_queue[key][e].tag];
-        if (earlier.state == StateAdmitted &&
-            earlier.item.ingress_port == record.item.ingress_port &&
-            earlier.item.tag < record.item.tag) begin
-          voq_queue[key][e].tag = record.item.tag;
-          if (record.state == StateWaiting) begin
-            for (int w = 0; w < pending[record.item.ingress_port].size(); w++) begin
-              if (pending[record.item.ingress_port][w] == record.item.tag) begin
-                pending[record.item.ingress_port].delete(w);
-                break;
-              end
-            end
-            ingress_count[record.item.ingress_port][DropLimit]++;
-          end
-          record.state = StateAdmitted;
-          record.write_cycle = earlier.write_cycle;
-          earlier.state = StateDropped;
-          earlier.reason = DropLimit;
-          return;
+        if (!records.exists(voq_queue[key][e].tag)) continue;
+        other = records[voq_queue[key][e].tag];
+        if (other.item.ingress_port == port) begin
+          slots.push_back(e);
+          tags.push_back(other.item.tag);
+          if (other.item.tag < record.item.tag) moved = 1;
         end
+      end
+      if (!moved) return;
+      for (int w = 0; w < pending[port].size(); w++) begin
+        other = records[pending[port][w]];
+        if (other.voq == record.voq) tags.push_back(other.item.tag);
+      end
+      for (int w = limit_dropped[port].size() - 1; w >= 0; w--) begin
+        other = records[limit_dropped[port][w]];
+        if (other.voq == record.voq && other.item.tag >= record.item.tag) begin
+          tags.push_back(other.item.tag);
+          other.state = StateWaiting;
+          ingress_count[port][DropLimit]--;
+          limit_dropped[port].delete(w);
+        end
+      end
+      tags.sort();
+      for (int w = pending[port].size() - 1; w >= 0; w--) begin
+        if (records[pending[port][w]].voq == record.voq) pending[port].delete(w);
+      end
+      next_slot = 0;
+      foreach (tags[t]) begin
+        other = records[tags[t]];
+        if (other.item.tag < record.item.tag) begin
+          drop(other, DropLimit);
+        end else if (next_slot < slots.size()) begin
+          voq_queue[key][slots[next_slot]].tag = other.item.tag;
+          other.state = StateAdmitted;
+          other.write_cycle = voq_queue[key][slots[next_slot]].write_cycle;
+          next_slot++;
+        end else begin
+          int position;
+          other.state = StateWaiting;
+          position = pending[port].size();
+          while (position > 0 && pending[port][position-1] > other.item.tag) position--;
+          pending[port].insert(position, other.item.tag);
+        end
+      end
+      if (next_slot < slots.size()) begin
+        fail($sformatf(
+             "port %0d has %0d admissions to voq %0d of IM %0d and no cell left for them",
+             port,
+             slots.size() - next_slot,
+             record.voq,
+             port / n
+             ));
+        for (int e = slots.size() - 1; e >= next_slot; e--) voq_queue[key].delete(slots[e]);
       end
     endfunction
 
@@ -322,6 +364,7 @@ package akm_scoreboard_pkg;
         end
       end
       foreach (pending[p]) pending[p].delete();
+      foreach (limit_dropped[p]) limit_dropped[p].delete();
       foreach (voq_queue[q]) voq_queue[q].delete();
       clear_counts();
     endfunction

@@ -18,6 +18,7 @@ module tb_fabric
   localparam int ThroughputSlots = 20000;
   localparam int ThroughputLoad = 950;
   localparam int ThroughputTarget = 940;
+  localparam int CrcVectors = 16;
 
   logic                          clk;
   logic                          rst_n;
@@ -190,7 +191,8 @@ module tb_fabric
       .read_queue(read_queue)
   );
 
-  // scoreboard feed, one process so that a cell is seen sent before it is admitted
+  // scoreboard feed between clock edges, one process so that a cell is seen sent before it is
+  // admitted
   akm_scoreboard scoreboard;
   longint        window_start;
   longint        window_end;
@@ -205,7 +207,7 @@ module tb_fabric
     tb_errors = 0;
   end
 
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     for (int p = 0; p < P; p++) begin
       while (source_control[p].completed.size() > 0) begin
         scoreboard.sent(source_control[p].completed.pop_front());
@@ -294,8 +296,10 @@ module tb_fabric
   endtask
 
   task automatic wait_slot_cycle(int slot_cycle);
+    do begin
+      @(negedge clk);
+    end while (int'(im_slot_cycle[0]) != slot_cycle);
     @(posedge clk);
-    while (int'(im_slot_cycle[0]) != slot_cycle) @(posedge clk);
   endtask
 
   task automatic set_sinks(ready_mode_e mode, int percent);
@@ -711,13 +715,12 @@ module tb_fabric
 
   // crc routine against the generated reference cells
   task automatic check_crc_vectors();
-    logic  [31:0] words [];
+    logic  [31:0] words [CrcVectors * CellBytes / 4];
     cell_t        data;
     int           count;
-    words = new[16 * CellBytes / 4];
     $readmemh("dv/tests/cases/crc_vectors.hex", words);
     count = 0;
-    for (int v = 0; v < 16; v++) begin
+    for (int v = 0; v < CrcVectors; v++) begin
       if ($isunknown(words[v*64])) begin
         tb_fail("crc reference cells missing");
         return;
