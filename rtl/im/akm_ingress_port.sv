@@ -112,9 +112,12 @@ module akm_ingress_port
   assign write_slot_now = write_start ? pending_slot : write_slot;
 
   // a staging beat can take new data once its old beat is written, or in the cycle it is written
-  function automatic logic beat_free(input logic slot, input logic [BeatIndexWidth-1:0] beat);
-    return !occupied[slot][beat] || (write_active && (write_slot_now == slot) && (write_beat == beat));
-  endfunction
+  beat_mask_t [StagingCells-1:0] beat_free;
+
+  always_comb begin
+    beat_free = ~occupied;
+    if (write_active) beat_free[write_slot_now][write_beat] = 1'b1;
+  end
 
   logic                      start_other_free;
   logic                      start_same_free;
@@ -123,13 +126,12 @@ module akm_ingress_port
   logic                      target_free;
 
   // a new cell prefers the other slot, so the older cell keeps its place
-  assign start_other_free = beat_free(!fill_slot, '0);
-  assign start_same_free = beat_free(fill_slot, '0);
+  assign start_other_free = beat_free[!fill_slot][0];
+  assign start_same_free = beat_free[fill_slot][0];
   assign target_slot = in_cell ? fill_slot : (start_other_free ? !fill_slot : fill_slot);
   assign target_beat = in_cell ? fill_beat : '0;
-  assign target_free = in_cell ? beat_free(
-      fill_slot, fill_beat
-  ) : (start_other_free || start_same_free);
+  assign target_free = in_cell ? beat_free[fill_slot][fill_beat]
+                                : (start_other_free || start_same_free);
 
   assign s_axis_tready = !rst && (hunting || target_free);
 
@@ -413,9 +415,17 @@ module akm_ingress_port
   assign events.event_info = event_queue[0];
 
   // indirect reads, answered two cycles after the request
-  logic                 reg_hit;
-  logic                 reg_write;
-  logic [ItemWidth-1:0] reg_item;
+  logic                    reg_hit;
+  logic                    reg_write;
+  logic [   ItemWidth-1:0] reg_item;
+  logic [IndDataWidth-1:0] counter_value;
+
+  always_comb begin
+    counter_value = '0;
+    for (int item = 0; item < Counters; item++) begin
+      if (int'(reg_item) == item) counter_value = counters[item];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -428,8 +438,7 @@ module akm_ingress_port
           && (int'(regs.req_addr[11:6]) == FabricPort);
       regs.rsp_valid <= reg_hit;
       regs.rsp_error <= reg_hit && (reg_write || (int'(reg_item) >= Counters));
-      regs.rsp_rdata <= (reg_hit && !reg_write && (int'(reg_item) < Counters))
-          ? counters[reg_item] : '0;
+      regs.rsp_rdata <= (reg_hit && !reg_write && (int'(reg_item) < Counters)) ? counter_value : '0;
     end
   end
 

@@ -207,9 +207,17 @@ module akm_egress_port
   end
 
   // indirect reads, answered two cycles after the request
-  logic                 reg_hit;
-  logic                 reg_write;
-  logic [ItemWidth-1:0] reg_item;
+  logic                    reg_hit;
+  logic                    reg_write;
+  logic [   ItemWidth-1:0] reg_item;
+  logic [IndDataWidth-1:0] counter_value;
+
+  always_comb begin
+    counter_value = '0;
+    for (int item = 0; item < Counters; item++) begin
+      if (int'(reg_item) == item) counter_value = counters[item];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -222,8 +230,7 @@ module akm_egress_port
           && (int'(regs.req_addr[11:6]) == FabricPort);
       regs.rsp_valid <= reg_hit;
       regs.rsp_error <= reg_hit && (reg_write || (int'(reg_item) >= Counters));
-      regs.rsp_rdata <= (reg_hit && !reg_write && (int'(reg_item) < Counters))
-          ? counters[reg_item] : '0;
+      regs.rsp_rdata <= (reg_hit && !reg_write && (int'(reg_item) < Counters)) ? counter_value : '0;
     end
   end
 
