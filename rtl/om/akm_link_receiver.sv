@@ -324,7 +324,7 @@ module akm_link_receiver
   // a raise while the kind still waits is merged into the waiting event
   always_ff @(posedge clk) begin
     for (int kind = 0; kind < EventKinds; kind++) begin
-      if (kind_raise[kind] && (!kind_pending[kind] || kind_take[kind])) begin
+      if (!kind_pending[kind] || kind_take[kind]) begin
         kind_info[kind] <= kind_event[kind];
       end
       if (kind_take[kind]) events.event_info <= kind_info[kind];
