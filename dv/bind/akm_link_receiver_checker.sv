@@ -52,6 +52,8 @@ module akm_link_receiver_checker
   assert property ((lost_pending & ~lost_taken & lost_new) == '0);
   a_lost_drained :
   assert property (expect_cycle |-> (lost_pending & ~lost_taken) == '0);
+  a_lost_sent :
+  assert property ((lost_pending != '0) |-> lost_valid);
   a_lost_one_per_cycle :
   assert property (lost_valid |-> $onehot(lost_taken));
   a_event_known :
