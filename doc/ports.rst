@@ -435,7 +435,8 @@ pending credit the bus is all zeros.
 
 ``pair_occupancy[h][i]`` (0 to 8) counts the cells of IM ``i`` for port ``h``
 held in this OM. It rises with every ``arrived`` pulse and falls with every
-``freed`` pulse. Lost cells never enter it. It is kept for the credit
+``freed`` pulse, at the end of the pulse's cycle, so a cell written with beat 0
+in cycle ``x`` is counted from cycle ``x+2``. Lost cells never enter it. It is kept for the credit
 resynchronization snapshot and for the testbench's credit invariant.
 
 Resynchronization is not built yet, so every message carries epoch 0 and no
