@@ -1,3 +1,13 @@
+bind akm_cell_buffer akm_cell_buffer_checker #(
+    .Writers(Writers),
+    .Readers(Readers),
+    .Queues(Queues),
+    .Capacity(Capacity),
+    .OutputMode(OutputMode),
+    .WriterPhaseOffset(WriterPhaseOffset),
+    .ReaderPhaseOffset(ReaderPhaseOffset)
+) u_checker (.*);
+
 bind akm_fabric akm_fabric_checker #(
     .N(N),
     .M(M),
