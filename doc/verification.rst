@@ -205,3 +205,296 @@ schemes (no credits, arrivals counted at the slot start, 500 warm-up and
 and 76.47% for CMSD with the lag and 87.76% for CRRD without it. In CRRD-OG
 every lost request received an open grant, 96% of them were taken, and the
 open grants fill the outputs that the conflicts leave free.
+
+Top-level testbench
+-------------------
+
+``tb_fabric`` (``dv/tb/tb_fabric.sv``) places one ``akm_fabric`` as ``dut``
+with the parameters ``N``, ``M``, ``K`` and ``Scheme`` given on the command
+line, and drives it only through its ports. Every port has a source and a sink
+model, the register port has an APB model, and the checking is done by the
+scoreboard, the schedule checker of the transaction model and the bound
+checkers. A test is chosen with ``+test=NAME`` and run from the repository
+root::
+
+   poppy sim -f dv/tb/tb_fabric.f --top tb_fabric -GN=4 -GM=4 -GK=4 -GScheme=0 \
+     +test=uniform --seed 1
+
+The file list ``dv/tb/tb_fabric.f`` takes the RTL from ``rtl/akm_fabric.f``,
+the SRAM macro models from ``dv/sram``, every bound checker in ``dv/bind`` and
+the transaction model. Most unit checkers carry their own ``bind`` statement.
+``dv/tb/tb_binds.sv`` binds the cell buffer checker and the fabric checker.
+
+A test ends with one line, ``TEST PASSED: NAME ...`` or ``TEST FAILED: NAME
+...`` followed by the sum of the errors of the testbench, the scoreboard, the
+APB model, the schedule checker and the fabric checker. Each failing check also
+calls ``$error``, so the simulator exits with status 1, which also covers the
+unit checkers. A cycle watchdog (``+max_cycles``, 2,000,000 cycles by default)
+ends a hung test with ``TEST FAILED``.
+
+The models and the scoreboard sample the fabric at the falling clock edge and
+drive it after the rising edge. The values seen are those of the cycle that
+ends at the next rising edge, in any simulator.
+
+Bus-functional models
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - file
+     - behaviour
+   * - source
+     - ``dv/bfm/akm_axis_source_bfm.sv``
+     - Sends the cells queued in its control object back to back. A set
+       percentage of beats is preceded by an idle cycle. A framing fault ends
+       a cell early with ``tlast``, or sends 8 beats without ``tlast`` and
+       then 1 to 4 more, the last with ``tlast``. The cycles of the first and
+       last accepted beat are recorded, and a test can abort the cell in
+       progress.
+   * - sink
+     - ``dv/bfm/akm_axis_sink_bfm.sv``
+     - Holds ``tready`` high, high with a set probability in each cycle, or
+       low (stalled). Collects each cell up to ``tlast`` with its beat count,
+       ``tuser`` and the cycle of its first beat.
+   * - APB
+     - ``dv/bfm/akm_apb_bfm.sv``
+     - ``write``, ``read`` and ``check`` tasks. Every access compares
+       ``pslverr`` with the expected value, and fails when ``pready`` does not
+       come within 2,000 cycles or read data is unknown.
+
+Cells are built by ``akm_cell_pkg`` (``dv/tb/akm_cell_pkg.sv``). A cell
+carries its destination, a sequence number per VOQ, a unique 32-bit tag in
+bytes 16 to 19, its ingress port in bytes 20 to 23 and a random payload. The
+header parity bit and the CRC-32 are set last. The CRC routine is a
+slicing-by-four table implementation. At the start of every test it is
+compared with 16 reference cells whose CRC was computed by Python's
+``zlib.crc32`` (``dv/tests/cases/crc_vectors.hex``, written by
+``dv/tests/gen_crc_vectors.py``). A CRC fault flips one payload or CRC bit. A
+header parity fault flips one header bit outside byte 0 and recomputes the
+CRC, so each faulty cell fails exactly one ingress check.
+
+Register addresses and fields come from ``dv/tb/akm_regs.svh``, which
+``dv/tests/gen_regs_svh.py`` writes from the numeric definitions of the
+register header ``sw/akm_regs.h``. A header that disagrees with the RTL fails
+the register checks.
+
+Scoreboard
+~~~~~~~~~~
+
+``akm_scoreboard`` (``dv/tb/akm_scoreboard.sv``) follows every cell from its
+source model to its egress port, or to the reason it was dropped.
+
+* A cell whose last beat was accepted is counted as a framing, header parity,
+  CRC or destination drop when it carries that fault. Otherwise it waits for
+  its admission.
+* An admission seen on ``admit_port[h]`` of IM ``i`` takes the oldest waiting
+  cell of that port for the admitted VOQ. Waiting cells of the port ahead of
+  it are VOQ limit drops, which only the tests that can fill a VOQ or a
+  buffer allow. The cell enters its VOQ in the order of its buffer write,
+  which starts at the port's next beat-0 cycle after the admission.
+* A delivered cell must be known by its tag, equal the cell sent in all 256
+  bytes, leave on the egress port of its header with 8 beats and without
+  ``tuser``, and be the oldest cell of its VOQ.
+* At the end of a test no admitted cell may be left. The expected counters of
+  every ingress port (accepted and each drop reason) and every egress port
+  (sent, sent with ``tuser``, bad cells discarded) are then compared with the
+  counters read through ``IND_ADDR`` and ``IND_DATA``.
+
+A VOQ limit drop followed by the admission of a later cell of the same port
+and VOQ looks like the admission of the earlier cell. Cells of one port and
+VOQ leave in order, so when a later cell leaves first, the earlier ones are
+taken as dropped and the admissions of that port and VOQ pass to the later
+cells. The counts stay unchanged.
+
+The latency of a cell is the cycle of its first egress beat less the cycle of
+its first ingress beat.
+
+Checkers
+~~~~~~~~
+
+The schedule checker of the transaction model is placed in ``tb_fabric`` and
+runs in every test. ``akm_fabric_checker`` (``dv/bind/akm_fabric_checker.sv``)
+is bound to ``akm_fabric`` and asserts the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - reset
+     - While ``rst_n`` is low and for the 3 cycles of the synchronizer after
+       it, every ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq``
+       is low. The check starts at the first clock edge, since the state is
+       unknown before it.
+   * - egress handshake
+     - A beat that was not taken is held unchanged. Handshake signals are
+       never unknown out of reset.
+   * - slot timers
+     - The slot cycle and slot number of every IM equal a count started at the
+       release of the synchronized reset.
+   * - links
+     - Every cell on LI(i,r) and LC(r,j) has exactly 8 beats, so a link
+       carries at most one cell per slot, and starts in its own slot cycle
+       (``r + ImToLinkLatency`` and ``r + ImToCmOutLatency``, modulo 8).
+   * - VOQ counters
+     - In flight never exceeds occupancy, and credits never exceed 8.
+   * - empty read
+     - Every dispatch read of a VOQ finds an admitted cell whose buffer write
+       started in an earlier cycle, and no VOQ is read twice in one data slot.
+   * - credit invariant
+     - For every pair of IM ``i`` and egress port ``p``, in every cycle:
+       credits held, plus in flight, plus cells read but not yet counted by
+       the OM, plus credits waiting in the OM, plus credit messages not yet
+       counted by the IM, plus the OM pair occupancy, equal 8.
+   * - OM pair
+     - The OM pair occupancy never exceeds 8.
+
+A dispatched cell counts as on its way from the end of cycle 0 of its data
+slot, when the VOQ manager counts it as read, until ``ImToOmLatency + 2``
+cycles after its read starts, when the OM pair occupancy includes it. The
+checker learns the VOQ of a dispatched cell only in the slot cycle of its
+link, so in cycles 1 to ``r`` of a data slot the pairs of the OM that link
+``r`` carries a cell to are skipped. A credit message counts as in flight in
+its bus cycle and the next one.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - passes when
+   * - ``single``
+     - One cell at a time from every ingress port, at each of the 8 slot
+       phases, to a spread of egress ports, with ``tready`` high.
+     - Every cell arrives and the worst latency is at most 56 cycles.
+   * - ``uniform``
+     - Bernoulli arrivals at 30% and then 70% load with uniform destinations.
+       ``tready`` is high in 90% of cycles.
+     - All checks hold.
+   * - ``hotspot``
+     - 40% load with a quarter of the cells sent to one egress port, which
+       fills its VOQs to the limit.
+     - All checks hold, VOQ limit drops allowed.
+   * - ``stall``
+     - 50% uniform load with one egress port stalled for 600 slots, then
+       released.
+     - The other ports receive every cell offered to them during the stall,
+       less the cells still in the fabric (2 per port), and all checks hold.
+   * - ``errors``
+     - Each port sends cells of which 10% each have a bad CRC, bad header
+       parity, a short cell, a long cell and a destination outside the build.
+       ``ID``, ``BUILD``, the reset values, unmapped, misaligned and
+       unanswered addresses and the interrupt are checked.
+     - Every counter matches, ``irq`` is set after the errors with
+       ``IRQ_ENABLE`` set and falls when ``IRQ_STATUS`` is cleared.
+   * - ``fill``
+     - ``VOQ_LIMIT`` set to 1023 and the upper half of the egress ports
+       stalled. IM 0 sends 1,200 cells to them, then all ports add 60% load to
+       the running ports for 200 slots while IM 0 keeps sending to the stalled
+       ports. The stalled ports are then released.
+     - IM 0 holds at least 90% of its capacity for the stalled ports, and all
+       checks hold, VOQ limit drops allowed.
+   * - ``reset``
+     - 50% load, reset for 10 cycles in mid-traffic, then a cell and an APB
+       read of ``ID`` presented from the cycle the reset ends, then 50% load
+       again.
+     - The first ingress beat is taken at most 4 cycles and the APB read ends
+       at most 6 cycles after ``rst_n`` rises, and all checks hold.
+   * - ``throughput``
+     - 95% Bernoulli load with uniform destinations, ``tready`` high,
+       4 iterations, 2,000 warm-up and 20,000 measured slots.
+     - At least 94% of the slot capacity is delivered in the measured slots.
+   * - ``speed``
+     - As ``throughput`` with ``+slots`` measured slots, for timing the
+       simulator.
+     - All checks hold. The figure is printed and not compared.
+
+The random initial state is tested by running ``uniform`` with
+``--two-state=random:7 --two-state-module akm_fabric``.
+
+Results
+~~~~~~~
+
+The runs below used seed 1 unless stated. Times are wall clock with up to
+eight runs in parallel on 8 cores, and include about 20 seconds to
+elaborate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - time
+   * - ``single``, ``N = M = K = 4``, CRRD
+     - passed, worst latency 46 cycles
+     - 38 s
+   * - ``single``, ``N = M = K = 8``, CRRD
+     - passed, worst latency 48 cycles
+     - 122 s
+   * - ``uniform``, ``N = M = K = 4``, CRRD, CMSD (seed 2), CRRD-OG (seed 3)
+     - passed
+     - 39 to 44 s
+   * - ``uniform``, ``N = M = K = 4``, CRRD, seed 5, random initial state
+     - passed
+     - 17 s
+   * - ``stall``, ``N = M = K = 4``, CMSD
+     - passed
+     - 38 s
+   * - ``errors``, ``N = M = K = 4`` CRRD, and ``N = M = K = 3`` CMSD (seed 2)
+     - passed
+     - 26 s and 10 s
+   * - ``reset``, ``N = M = K = 4``, CRRD
+     - passed
+     - 34 s
+   * - ``hotspot``, ``N = M = K = 4``, CRRD-OG
+     - failed, see the known issues
+     - 52 s
+   * - ``fill``, ``N = M = K = 8``, CRRD
+     - failed, see the known issues
+     - 78 s
+   * - ``throughput``, ``N = M = K = 8``, CRRD
+     - failed, 73.79% of slot capacity
+     - 360 s
+   * - ``throughput``, ``N = M = K = 8``, CMSD
+     - failed, 73.43% of slot capacity
+     - 368 s
+   * - ``throughput``, ``N = M = K = 8``, CRRD-OG
+     - passed, 94.97% of slot capacity
+     - 164 s
+
+Each throughput run simulates about 180,000 cycles of the 64-port top. Run
+alone in the simulator, the CRRD-OG run took 136 seconds, about 1,300 cycles
+per second. The three runs in parallel end within about 6 minutes, inside the
+ten-minute aim of the test target but not beside the rest of the suite.
+
+Known issues
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - issue
+   * - ``hotspot``, ``fill``, ``throughput`` (CRRD, CMSD)
+     - A cell counted as a VOQ limit drop, with no admission on
+       ``admit_port``, still leaves the fabric, and a later admitted cell of
+       the same VOQ is never delivered. In ``hotspot`` (``N = M = K = 4``,
+       CRRD-OG, seed 1), three cells of ingress port 2 for OP(2,1) meet the
+       full VOQ 6 of IM 0 and are counted as limit drops. The third of them
+       leaves egress port 9, and the last admitted cell of that VOQ stays in
+       the buffer to the end.
+   * - ``throughput`` (CRRD, CMSD)
+     - The builds deliver 73.79% and 73.43% of slot capacity against the
+       target of 94%. The transaction model predicts the same saturation (see
+       Model-only throughput). The buffers then fill, so these runs also show
+       the limit-drop issue above.
+   * - Verilator
+     - The testbench builds in Verilator 5.052, but its runs fail the link
+       checks of the fabric checker from the first cells, and the ``reset``
+       run fails the scoreboard on the first admissions, where the simulator
+       passes. The cause has not been found, so no coverage has been measured.
