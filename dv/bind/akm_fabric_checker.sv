@@ -130,9 +130,8 @@ module akm_fabric_checker
            ));
 
     a_cell_start :
-    assert property (@(negedge clk) disable iff (in_reset) side.valid && !side.first |-> $past(
-        side.valid
-    ))
+    assert property (@(negedge clk) disable iff (in_reset)
+        !side.valid |=> !side.valid || side.first)
     else fail($sformatf("LI(%0d,%0d) beat outside a cell", Im, Link));
 
     a_cell_phase :
@@ -154,9 +153,8 @@ module akm_fabric_checker
            "LC(%0d,%0d) cell shorter than 8 beats or a second cell in the slot", Central, Om));
 
     a_cell_start :
-    assert property (@(negedge clk) disable iff (in_reset) side.valid && !side.first |-> $past(
-        side.valid
-    ))
+    assert property (@(negedge clk) disable iff (in_reset)
+        !side.valid |=> !side.valid || side.first)
     else fail($sformatf("LC(%0d,%0d) beat outside a cell", Central, Om));
 
     a_cell_phase :
