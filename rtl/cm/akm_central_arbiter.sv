@@ -286,6 +286,7 @@ module akm_central_arbiter
     for (int im = 0; im < Modules; im++) begin
       link_event_info[im].code <= EvRequestParity;
       link_event_info[im].location <= Location;
+      link_event_info[im].slot <= slot_number;
       link_event_info[im].detail <= EventDetailWidth'({
         request_in[im].valid,
         request_in[im].module_index,
@@ -296,6 +297,7 @@ module akm_central_arbiter
 
       link_event_info[Modules+im].code <= accept_bad[im] ? EvAcceptParity : EvAcceptMismatch;
       link_event_info[Modules+im].location <= Location;
+      link_event_info[Modules+im].slot <= slot_number;
       link_event_info[Modules+im].detail <= EventDetailWidth'({
         grant_issued[im].valid,
         grant_issued[im].open,

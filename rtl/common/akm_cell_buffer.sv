@@ -44,13 +44,13 @@ module akm_cell_buffer
 
   // slot cycle
   logic [SlotCycleWidth-1:0] slot_cycle;
+  logic [     SlotWidth-1:0] slot_number;
   /* verilator lint_off PINCONNECTEMPTY */
-  // the buffer needs only the cycle within the slot
   akm_slot_timer u_slot_timer (
       .clk        (clk),
       .rst        (rst),
       .slot_cycle (slot_cycle),
-      .slot_number(),
+      .slot_number(slot_number),
       .slot_last  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -379,7 +379,9 @@ module akm_cell_buffer
 
   // reservations
   logic [SlackWidth-1:0] unreserved[2];
+  logic [SlackWidth-1:0] unreserved_base[2];
   logic [SlackWidth-1:0] unreserved_next[2];
+  logic [SlackWidth-1:0] slack_base;
   logic [SlackWidth-1:0] slack_next;
   logic [ReserveCountWidth-1:0] reserve_count;
   logic start_consumes;
@@ -407,13 +409,17 @@ module akm_cell_buffer
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_unreserved
-    assign unreserved_next[lane] = unreserved[lane]
+    assign unreserved_base[lane] = unreserved[lane]
         + SlackWidth'(free_push[lane]) - SlackWidth'(free_pop[lane])
-        + SlackWidth'(start_consumes) - SlackWidth'(reserve_count);
+        + SlackWidth'(start_consumes);
+    assign unreserved_next[lane] = unreserved_base[lane] - SlackWidth'(reserve_count);
   end
 
-  assign slack_next = (unreserved_next[0] < unreserved_next[1]) ? unreserved_next[0]
-      : unreserved_next[1];
+  // Reservations take the same count from both lanes and are known late, so
+  // the smaller lane is chosen before they are subtracted.
+  assign slack_base = (unreserved_base[0] < unreserved_base[1]) ? unreserved_base[0]
+      : unreserved_base[1];
+  assign slack_next = slack_base - SlackWidth'(reserve_count);
   assign offer_pointer_next = (offer_pointer == WriterWidth'(Writers - 1)) ? '0
       : offer_pointer + 1'b1;
 
@@ -585,6 +591,7 @@ module akm_cell_buffer
   ) u_monitor (
       .clk         (clk),
       .rst         (rst),
+      .slot_number (slot_number),
       .double_alloc(double_alloc),
       .alloc_cell  (alloc_cell),
       .double_free (double_free),

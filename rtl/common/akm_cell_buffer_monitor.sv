@@ -15,6 +15,8 @@ module akm_cell_buffer_monitor
     input logic clk,
     input logic rst,
 
+    input logic [SlotWidth-1:0] slot_number,
+
     // list and free list faults, in the cycle they happen
     input logic                  double_alloc,
     input logic [ CellWidth-1:0] alloc_cell,
@@ -123,14 +125,15 @@ module akm_cell_buffer_monitor
 
   always_comb begin
     ecc_valid = 1'b0;
-    ecc_event = '{code: EvNone, location: Location, detail: '0};
+    ecc_event = '{code: EvNone, location: Location, detail: '0, slot: slot_number};
     for (int reader = Readers - 1; reader >= 0; reader--) begin
       if (sbe_count[reader] != '0) begin
         ecc_valid = 1'b1;
         ecc_event = '{
             code: EvBufferSbe,
             location: Location,
-            detail: EventDetailWidth'(ecc_cell[reader])
+            detail: EventDetailWidth'(ecc_cell[reader]),
+            slot: slot_number
         };
       end
     end
@@ -140,7 +143,8 @@ module akm_cell_buffer_monitor
         ecc_event = '{
             code: EvBufferDbe,
             location: Location,
-            detail: EventDetailWidth'(ecc_cell[reader])
+            detail: EventDetailWidth'(ecc_cell[reader]),
+            slot: slot_number
         };
       end
     end
@@ -152,25 +156,29 @@ module akm_cell_buffer_monitor
       next_event = '{
           code: EvBufferDoubleAlloc,
           location: Location,
-          detail: EventDetailWidth'(alloc_cell_q)
+          detail: EventDetailWidth'(alloc_cell_q),
+          slot: slot_number
       };
     end else if (double_free_q) begin
       next_event = '{
           code: EvBufferDoubleFree,
           location: Location,
-          detail: EventDetailWidth'(free_cell_q)
+          detail: EventDetailWidth'(free_cell_q),
+          slot: slot_number
       };
     end else if (conservation_onset) begin
       next_event = '{
           code: EvBufferConservation,
           location: Location,
-          detail: EventDetailWidth'(total_q)
+          detail: EventDetailWidth'(total_q),
+          slot: slot_number
       };
     end else if (empty_read_q) begin
       next_event = '{
           code: EvBufferEmptyRead,
           location: Location,
-          detail: EventDetailWidth'(empty_queue_q)
+          detail: EventDetailWidth'(empty_queue_q),
+          slot: slot_number
       };
     end else begin
       next_valid = ecc_valid;
@@ -181,10 +189,10 @@ module akm_cell_buffer_monitor
   always_ff @(posedge clk) begin
     if (rst) begin
       event_valid <= 1'b0;
-      event_info  <= '{code: EvNone, location: '0, detail: '0};
+      event_info  <= '{code: EvNone, location: '0, detail: '0, slot: '0};
     end else begin
       event_valid <= next_valid;
-      event_info  <= next_valid ? next_event : '{code: EvNone, location: '0, detail: '0};
+      event_info  <= next_valid ? next_event : '{code: EvNone, location: '0, detail: '0, slot: '0};
     end
   end
 

@@ -59,7 +59,7 @@ module akm_ingress_port
   );
 
   logic unused_timer;
-  assign unused_timer = ^{slot_number, slot_last};
+  assign unused_timer = slot_last;
 
   // staging storage and occupancy
   beat_t                           staging               [StagingCells] [CellBeats];
@@ -377,6 +377,7 @@ module akm_ingress_port
   always_comb begin
     check_event.location = Location;
     check_event.detail   = check_header;
+    check_event.slot     = slot_number;
     if (check_reason[CountFraming]) check_event.code = EvIngressFraming;
     else if (check_reason[CountParity]) check_event.code = EvIngressParity;
     else if (check_reason[CountCrc]) check_event.code = EvIngressCrc;
@@ -384,6 +385,7 @@ module akm_ingress_port
     limit_event.code     = EvIngressLimit;
     limit_event.location = Location;
     limit_event.detail   = EventDetailWidth'(candidate_voq);
+    limit_event.slot     = slot_number;
   end
 
   always_ff @(posedge clk) begin

@@ -36,14 +36,14 @@ module akm_voq_manager
   localparam logic [SlotCycleWidth-1:0] DispatchCycle = SlotCycleWidth'(0);
 
   logic [SlotCycleWidth-1:0] slot_cycle;
-  logic [     SlotWidth-1:0] unused_slot_number;
+  logic [     SlotWidth-1:0] slot_number;
   logic                      slot_last;
 
   akm_slot_timer u_slot_timer (
       .clk        (clk),
       .rst        (rst),
       .slot_cycle (slot_cycle),
-      .slot_number(unused_slot_number),
+      .slot_number(slot_number),
       .slot_last  (slot_last)
   );
 
@@ -189,6 +189,15 @@ module akm_voq_manager
   assign reserve_now  = slot_last ? (match.voq_matched & ~voq_drop) : '0;
   assign dispatch_now = (slot_cycle == DispatchCycle) ? voq_dispatched : '0;
 
+  // admissions are counted late in the cycle, so the read is taken off first
+  logic [Queues-1:0][OccupancyWidth-1:0] occupancy_base;
+
+  always_comb begin
+    for (int v = 0; v < Queues; v++) begin
+      occupancy_base[v] = occupancy_count[v] - OccupancyWidth'(dispatch_now[v]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       occupancy_count <= '0;
@@ -196,8 +205,7 @@ module akm_voq_manager
       credit_count    <= {Queues{CreditWidth'(OmCellsPerPair)}};
     end else begin
       for (int v = 0; v < Queues; v++) begin
-        occupancy_count[v] <= occupancy_count[v] + OccupancyWidth'(admit_count[v])
-            - OccupancyWidth'(dispatch_now[v]);
+        occupancy_count[v] <= occupancy_base[v] + OccupancyWidth'(admit_count[v]);
         inflight_count[v] <= inflight_count[v] + InflightWidth'(reserve_now[v])
             + InflightWidth'(open_now[v]) - InflightWidth'(lost_now[v])
             - InflightWidth'(dispatch_now[v]);
@@ -319,6 +327,7 @@ module akm_voq_manager
       credit_pending    <= (credit_pending & ~credit_served) | credit_error;
       events.valid      <= event_found;
       events.event_info <= event_next;
+      events.event_info.slot <= slot_number;
       for (int r = 0; r < Links; r++) begin
         if (grant_error[r]) grant_detail[r] <= grant_error_detail[r];
       end

@@ -195,11 +195,12 @@ module akm_egress_port
   always_ff @(posedge clk) begin
     if (rst) begin
       events.valid      <= 1'b0;
-      events.event_info <= '{code: EvNone, location: '0, detail: '0};
+      events.event_info <= '{code: EvNone, location: '0, detail: '0, slot: '0};
     end else begin
       events.valid                              <= cell_done && beat_bad;
       events.event_info.code                    <= EvEgressBadCell;
       events.event_info.location                <= Location;
+      events.event_info.slot                    <= slot_number;
       events.event_info.detail                  <= '0;
       events.event_info.detail[8]               <= !beat_drop;
       events.event_info.detail[ModuleWidth-1:0] <= beat_source;

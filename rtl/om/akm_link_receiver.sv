@@ -279,6 +279,7 @@ module akm_link_receiver
   always_comb begin
     kind_raise[KindCell]          = cell_bad_event;
     kind_event[KindCell].location = Location;
+    kind_event[KindCell].slot = slot_number;
     kind_event[KindCell].detail   = EventDetailWidth'({cell_port, cell_source});
     if (cell_sideband) kind_event[KindCell].code = EvLinkSideband;
     else if (cell_poisoned) kind_event[KindCell].code = EvLinkPoison;
@@ -287,17 +288,20 @@ module akm_link_receiver
     kind_raise[KindLost] = (lost_new != '0);
     kind_event[KindLost].code = EvLinkLost;
     kind_event[KindLost].location = Location;
+    kind_event[KindLost].slot = slot_number;
     kind_event[KindLost].detail = EventDetailWidth'(lost_new);
 
     kind_raise[KindUnexpected] = unexpected || misaligned;
     kind_event[KindUnexpected].code = EvLinkUnexpected;
     kind_event[KindUnexpected].location = Location;
+    kind_event[KindUnexpected].slot = slot_number;
     kind_event[KindUnexpected].detail = EventDetailWidth'(link_side.source);
     kind_event[KindUnexpected].detail[8] = misaligned;
 
     kind_raise[KindDoubleClaim] = notice_cycle && (claim_count > 1);
     kind_event[KindDoubleClaim].code = EvNoticeParity;
     kind_event[KindDoubleClaim].location = Location;
+    kind_event[KindDoubleClaim].slot = slot_number;
     kind_event[KindDoubleClaim].detail = EventDetailWidth'(claim_now);
     kind_event[KindDoubleClaim].detail[8] = 1'b1;
 
@@ -305,6 +309,7 @@ module akm_link_receiver
     kind_raise[KindNoticeParity] = (LinkIndex == 0) && notice_cycle && (notice_parity_bad != '0);
     kind_event[KindNoticeParity].code = EvNoticeParity;
     kind_event[KindNoticeParity].location = Location;
+    kind_event[KindNoticeParity].slot = slot_number;
     kind_event[KindNoticeParity].detail = EventDetailWidth'(notice_parity_bad);
   end
 

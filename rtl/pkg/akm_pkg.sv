@@ -146,6 +146,7 @@ package akm_pkg;
     event_code_e                   code;
     logic [EventLocationWidth-1:0] location;
     logic [EventDetailWidth-1:0]   detail;
+    logic [SlotWidth-1:0]          slot;
   } event_t;
 
   // control broadcast from the register block and fault manager
