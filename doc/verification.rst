@@ -498,3 +498,154 @@ Known issues
        checks of the fabric checker from the first cells, and the ``reset``
        run fails the scoreboard on the first admissions, where the simulator
        passes. The cause has not been found, so no coverage has been measured.
+
+Dispatch matcher testbench
+--------------------------
+
+``tb_dispatch_matcher`` (``dv/unit/dispatch_matcher``) drives one
+``akm_dispatch_matcher`` as the VOQ manager and the register block drive it,
+with the bound checker attached, and compares the matcher with a phase-1
+model of its own in every cycle. The model (``matcher_model`` in
+``tb_dispatch_matcher_pkg.sv``) was written from the dispatch matcher
+description and section 3 of "Ocena wybranych algorytmów planowania
+przepływu pakietów w trzysekcyjnym polu Closa" (Kleban and Wieczorek,
+PWT 2005), without reference to the RTL. It holds the pointers, takes the
+slot sample, the link enables and the iteration count in cycle 0, runs the
+grant step of iteration ``t`` in cycle ``2t`` and its accept step in cycle
+``2t+1``, and records a VOQ as matched at its grant step. At the end of
+cycle 7 it applies the pointer moves of ``grant_ok`` and then a write taken
+at the same edge.
+
+Stimulus
+~~~~~~~~
+
+Every input changes at the falling clock edge. The slot sample and the link
+enables change in cycle 0 only. ``grant_ok`` in cycle 7 names a random subset
+of the links matched in the previous slot, with the matched VOQ. In the
+random tests ``iterations_minus_one`` is random in cycles 1 to 7, and
+``grant_ok`` and ``grant_voq`` are random in cycles 0 to 6 while the scheduler
+is enabled, because the matcher reads the iteration count only in cycle 0
+and the grants only in cycle 7. The slot
+sample is zero in slot 0 after reset and in every slot whose sample was taken
+with the scheduler disabled, as the VOQ manager makes it. The scheduler
+enable changes at slot boundaries, except in the drain-rule cases of the
+access test.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - checked
+   * - ``match_valid``, ``voq_matched``
+     - Every cycle, against the model (links matched by the accept steps so
+       far, VOQs granted by the grant steps before this cycle).
+   * - ``match_voq``
+     - Every cycle for every link, the latest grant of the link, except
+       unmatched links in cycle 7.
+   * - answer to a request in cycle ``T``
+     - In cycle ``T+2``: the model pointer of cycle ``T+1`` for a legal read,
+       the error for an illegal kind, index or value, and the drain rule for a
+       write, computed by the testbench. Zero when the request was not
+       addressed or a reset came between.
+   * - pointers
+     - Read back through the registers after every preload and at the end of
+       every test.
+
+A test fails when any check fails, when no slot or no answer was compared,
+or, for a random test with more than one iteration, when no match came from
+a later iteration. A run longer than 400,000 cycles is ended as a failure.
+
+Tests
+~~~~~
+
+The test is chosen with ``+test=NAME``. ``+slots=N`` sets the length of the
+random test (3,000 slots by default) and ``+iterations=N`` holds the
+iteration count at ``N`` instead of drawing it every slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - content
+   * - ``crrd_example``
+     - Figures 2 to 4 of the reference at ``N = M = K = 3`` in a CRRD or
+       CRRD-OG build, with 1, 2 and 4 iterations.
+   * - ``cmsd_example``
+     - Figures 5 to 7 at ``N = M = K = 3`` in the CMSD build, with 1, 2 and
+       4 iterations.
+   * - ``random``
+     - Random slot samples (0% to 100% dense), link enables, iteration counts
+       and grants. Every 500 slots the scheduler is drained, every pointer is
+       written with a random value and read back, and the scheduler is
+       enabled again. Random register requests, legal and illegal, run
+       alongside the traffic.
+   * - ``pointer_access``
+     - Reads after reset, illegal kinds and indices, requests for another
+       space or IM, writes while running, the first drained cycle and the
+       cycle before it, out-of-range values (including bit 31 set), the cycle
+       in which the enable returns, one clean slot, a disable in mid-slot and
+       an enable pulse of one cycle. Needs at least 8 VOQs.
+   * - ``reset_mid``
+     - Sixteen resets of 1 to 3 cycles under random traffic, one starting in
+       each slot cycle, with a read just before the reset and a write in its
+       first cycle, both unanswered. A read and a write in the first two
+       cycles after reset. Every third reset keeps the scheduler disabled,
+       and then a write decided in cycle 0 of slot 2 is refused and one in
+       cycle 0 of slot 3 is taken, because slot 0 does not count.
+   * - ``random_init``
+     - The random test, shorter, with a read and a write in the first cycles
+       after reset. Run with the matcher started from random register
+       values.
+
+The worked examples drain the scheduler after reset, preload the pointers
+of the table below through the registers, read them back, and enable the
+scheduler. The sample of the figures is applied in the second slot after the
+enable, with one cell per VOQ, so the matched VOQs leave the next sample and
+every request is granted in the next slot. Each example runs once with the
+smallest preload from reset and four times with every pointer random, the
+listed pointers drawn from the sets that the figures allow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - example
+     - preload
+     - checked in cycle 1
+     - checked in cycles 3 and 7
+     - pointers after the grants
+   * - CRRD
+     - P_L(i,0) and P_L(i,1) in {7, 8, 0}, P_L(i,2) in {1, 2, 3},
+       P_V(i,0) in {0, 2}
+     - grants VOQ 0, 0, 3 on links 0, 1, 2, links 0 and 2 matched
+     - link 1 to VOQ 4 with two or more iterations, idle with one
+     - P_L(i,0) = 1, P_L(i,2) = 4, P_V(i,0) = 1, P_V(i,3) = 0, and with the
+       second iteration P_L(i,1) = 5, P_V(i,4) = 2
+   * - CMSD
+     - P_ML(i,0), P_ML(i,1), P_SL(i,0,0), P_SL(i,0,1) in {2, 0},
+       P_ML(i,2) = 1, P_V(i,0,0) in {0, 2}
+     - grants VOQ 0, 0, 7 on links 0, 1, 2, links 0 and 2 matched
+     - link 1 to VOQ 3 with two or more iterations, idle with one
+     - P_ML(i,0) = 1, P_SL(i,0,0) = 1, P_V(i,0) = 1, P_ML(i,2) = 2,
+       P_SL(i,1,2) = 0, P_V(i,7) = 0, and with the second iteration
+       P_ML(i,1) = 1, P_SL(i,0,1) = 2, P_V(i,3) = 2
+
+The regression rows are in ``dv/tests.txt`` (group ``matcher``). They run the
+examples, the random test at ``N = M = K = 8``, 4 and 3 for every build, at
+two uneven sizes (``K = 4, N = 2, M = 5`` and ``K = 2, N = 8, M = 6``) and
+with the iteration count held at 1 and at 4, the access and reset tests at
+full and small sizes, and the random start in both schemes. All 26 rows
+passed. One run is, for example::
+
+  tools/simulate --filelist dv/unit/dispatch_matcher/tb.f --top tb_dispatch_matcher --param Scheme=1 --plusarg test=random --seed 1
+
+The testbench also builds and runs in Verilator 5.052 with ``--binary
+--timing --assert``. There the first ``$error`` stops the run unless
+``+verilator+error+limit+N`` raises the limit.
+
+The testbench does not cover a ``grant_ok`` at the edge of a taken write,
+which the bound checker treats as an error of the VOQ manager, ``grant_ok``
+for a VOQ that was not matched in the previous slot, or a slot sample that
+is not zero while the matcher is drained.
