@@ -386,6 +386,8 @@ module akm_voq_manager
   logic unused_inputs;
 
   assign unused_inputs = ^{regs.req_wdata, control.ctrl.mask_update, control.ctrl.mask_value,
-                           control.ctrl.mask_slot};
+                           control.ctrl.watchdog_threshold, control.ctrl.resync_timeout,
+                           control.ctrl.resync_update, control.ctrl.resync_scope,
+                           control.ctrl.resync_index};
 
 endmodule

@@ -152,14 +152,29 @@ package akm_pkg;
   // control broadcast from the register block and fault manager
   localparam int VoqLimitWidth = 10;
   localparam int IterationWidth = 2;
+  localparam int WatchdogWidth = 16;
+  localparam int ResyncTimeoutWidth = 8;
+  localparam int MinResyncTimeout = 8;
 
+  typedef enum logic [1:0] {
+    ResyncPort   = 2'd0,
+    ResyncModule = 2'd1,
+    ResyncAll    = 2'd2
+  } resync_scope_e;
+
+  // mask_update and resync_update are valid for one cycle of a slot t and
+  // take effect at slot t + 2 in every unit
   typedef struct packed {
-    logic                       sched_enable;
-    logic [IterationWidth-1:0]  iterations_minus_one;
-    logic [VoqLimitWidth-1:0]   voq_limit;
-    logic                       mask_update;
-    logic [MaxModules-1:0]      mask_value;
-    logic [SlotWidth-1:0]       mask_slot;
+    logic                          sched_enable;
+    logic [IterationWidth-1:0]     iterations_minus_one;
+    logic [VoqLimitWidth-1:0]      voq_limit;
+    logic [WatchdogWidth-1:0]      watchdog_threshold;
+    logic [ResyncTimeoutWidth-1:0] resync_timeout;
+    logic                          mask_update;
+    logic [MaxModules-1:0]         mask_value;
+    logic                          resync_update;
+    resync_scope_e                 resync_scope;
+    logic [FabricPortWidth-1:0]    resync_index;
   } ctrl_t;
 
   // indirect register space
