@@ -4,11 +4,13 @@ module akm_credit_return_checker
     parameter int Modules = 8,
     parameter int Ports   = 8
 ) (
-    input logic                                                  clk,
-    input logic                                                  rst,
-    input credit_msg_t [Ports-1:0]                               message,
-    input logic        [Ports-1:0][Modules-1:0][CreditWidth-1:0] pending_count,
-    input logic        [Ports-1:0][Modules-1:0][CreditWidth-1:0] pair_occupancy
+    input logic                                                     clk,
+    input logic                                                     rst,
+    input credit_msg_t [Ports-1:0]                                  message,
+    input logic        [Ports-1:0][   Modules-1:0][CreditWidth-1:0] pending_count,
+    input logic        [Ports-1:0][   Modules-1:0][CreditWidth-1:0] pair_occupancy,
+    input logic        [Ports-1:0]                                  snapshot,
+    input logic        [Ports-1:0][EpochWidth-1:0]                  port_epoch
 );
 
   default clocking @(posedge clk);
@@ -20,10 +22,11 @@ module akm_credit_return_checker
     a_parity :
     assert property (message[port].valid |-> message[port].parity == credit_parity(message[port]));
     a_count_range :
-    assert property (message[port].valid |->
+    assert property (message[port].valid && !message[port].reply |->
         (message[port].count != '0) && (message[port].count <= CreditWidth'(OmCellsPerPair)));
-    a_credit_only :
-    assert property (message[port].valid |-> !message[port].reply);
+    a_reply_range :
+    assert property (message[port].valid && message[port].reply |->
+        message[port].count <= CreditWidth'(OmCellsPerPair));
     a_source_range :
     assert property (message[port].valid |-> int'(message[port].source) < Modules);
     a_idle_zero :
@@ -31,18 +34,52 @@ module akm_credit_return_checker
     a_known :
     assert property (!$isunknown(message[port]));
 
+    // every message carries the current epoch of its port
+    a_epoch_current :
+    assert property (message[port].valid |-> message[port].epoch == port_epoch[port]);
+
+    // a snapshot is followed by one reply per IM in ascending order, then credits
+    a_reply_sequence :
+    assert property (snapshot[port] |=> message[port].valid && message[port].reply
+        && message[port].source == '0);
+    if (Modules > 1) begin : g_reply_next
+      a_reply_next :
+      assert property (message[port].valid && message[port].reply
+          && int'(message[port].source) < Modules - 1 |=>
+          message[port].valid && message[port].reply
+          && message[port].source == $past(
+          message[port].source
+      ) + 1'b1);
+    end
+    a_reply_after_snapshot :
+    assert property (message[port].valid && message[port].reply && message[port].source == '0
+        |-> $past(
+        snapshot[port]
+    ));
+
     for (genvar source = 0; source < Modules; source++) begin : g_source
       // the message carries the whole pending count of its pair
       a_count_sent :
-      assert property (message[port].valid && (int'(message[port].source) == source) |->
+      assert property (message[port].valid && !message[port].reply
+          && (int'(message[port].source) == source) |->
           message[port].count == $past(
           pending_count[port][source]
+      ));
+      // the reply of IM i carries the occupancy of the snapshot cycle
+      a_reply_count :
+      assert property (snapshot[port] |=> ##source message[port].reply
+          && int'(message[port].source) == source
+          && message[port].count == $past(
+          pair_occupancy[port][source], source + 1
       ));
       a_pending_range :
       assert property (pending_count[port][source] <= CreditWidth'(OmCellsPerPair));
       a_occupancy_range :
       assert property (pair_occupancy[port][source] <= CreditWidth'(OmCellsPerPair));
     end
+
+    c_reply :
+    cover property (message[port].valid && message[port].reply);
   end
 
 endmodule
@@ -55,5 +92,7 @@ bind akm_credit_return akm_credit_return_checker #(
     .rst           (rst),
     .message       (credit_message),
     .pending_count (pending_count),
-    .pair_occupancy(pair_occupancy)
+    .pair_occupancy(pair_occupancy),
+    .snapshot      (snapshot),
+    .port_epoch    (port_epoch)
 );

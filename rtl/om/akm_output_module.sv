@@ -124,6 +124,7 @@ module akm_output_module
       .freed  (freed),
       .lost   (lost),
       .arrived(arrived),
+      .control(control),
       .credit (credits)
   );
 
@@ -146,6 +147,6 @@ module akm_output_module
 
   // the free space of the output buffer is covered by credits
   logic unused_status;
-  assign unused_status = ^{buffer_status.free_rows_min, control.ctrl};
+  assign unused_status = ^buffer_status.free_rows_min;
 
 endmodule
