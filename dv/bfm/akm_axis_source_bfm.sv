@@ -69,6 +69,7 @@ module akm_axis_source_bfm
   endtask
 
   initial begin
+    akm_cell next_item;
     tvalid = 1'b0;
     tlast  = 1'b0;
     tdata  = '0;
@@ -77,7 +78,9 @@ module akm_axis_source_bfm
         @(posedge clk);
       end else begin
         control.busy = 1;
-        send_cell(control.pending.pop_front());
+        // pop before the call, as an argument with a side effect was evaluated more than once
+        next_item = control.pending.pop_front();
+        send_cell(next_item);
         control.busy = 0;
       end
     end

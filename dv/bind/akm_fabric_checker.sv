@@ -129,10 +129,14 @@ module akm_fabric_checker
       fail($sformatf("LI(%0d,%0d) cell shorter than 8 beats or a second cell in the slot", Im, Link
            ));
 
-    a_cell_start :
-    assert property (@(negedge clk) disable iff (in_reset)
-        !side.valid |=> !side.valid || side.first)
-    else fail($sformatf("LI(%0d,%0d) beat outside a cell", Im, Link));
+    // kept procedural, because the coverage simulator misjudged it as a property
+    logic previous_valid;
+    always @(negedge clk) begin
+      if (!in_reset && side.valid && !side.first && !previous_valid) begin
+        fail($sformatf("LI(%0d,%0d) beat outside a cell", Im, Link));
+      end
+      previous_valid <= !in_reset && side.valid;
+    end
 
     a_cell_phase :
     assert property (@(negedge clk) disable iff (in_reset)
@@ -152,10 +156,13 @@ module akm_fabric_checker
       fail($sformatf(
            "LC(%0d,%0d) cell shorter than 8 beats or a second cell in the slot", Central, Om));
 
-    a_cell_start :
-    assert property (@(negedge clk) disable iff (in_reset)
-        !side.valid |=> !side.valid || side.first)
-    else fail($sformatf("LC(%0d,%0d) beat outside a cell", Central, Om));
+    logic previous_valid;
+    always @(negedge clk) begin
+      if (!in_reset && side.valid && !side.first && !previous_valid) begin
+        fail($sformatf("LC(%0d,%0d) beat outside a cell", Central, Om));
+      end
+      previous_valid <= !in_reset && side.valid;
+    end
 
     a_cell_phase :
     assert property (@(negedge clk) disable iff (in_reset)
@@ -326,9 +333,12 @@ module akm_fabric_checker
           end else begin
             if (written[i][v].size() == 0) begin
               fail($sformatf("IM %0d link %0d read of VOQ %0d with no cell admitted", i, r, v));
-            end else if (written[i][v].pop_front() >= cycle) begin
-              fail($sformatf("IM %0d link %0d read of VOQ %0d before its cell was written", i, r, v
-                   ));
+            end else begin
+              if (written[i][v][0] >= cycle) begin
+                fail($sformatf(
+                     "IM %0d link %0d read of VOQ %0d before its cell was written", i, r, v));
+              end
+              void'(written[i][v].pop_front());
             end
             if (read_this_slot[i][v]) begin
               fail($sformatf("IM %0d VOQ %0d dispatched twice in one data slot", i, v));

@@ -177,6 +177,7 @@ package akm_scoreboard_pkg;
     // admission of ingress port (im, port) into voq in a cycle with the given slot cycle
     function void admit(int im, int port, int voq, longint cycle, int slot_cycle);
       int ingress_port;
+      int tag;
       int distance;
       akm_cell_record record;
       ingress_port = im * n + port;
@@ -186,7 +187,8 @@ package akm_scoreboard_pkg;
                "admission on port %0d into voq %0d with no waiting cell", ingress_port, voq));
           return;
         end
-        record = records[pending[ingress_port].pop_front()];
+        tag = pending[ingress_port].pop_front();
+        record = records[tag];
         if (record.voq == voq) break;
         if (!allow_limit_drops) begin
           fail($sformatf(

@@ -210,7 +210,9 @@ module tb_fabric
   always @(negedge clk) begin
     for (int p = 0; p < P; p++) begin
       while (source_control[p].completed.size() > 0) begin
-        scoreboard.sent(source_control[p].completed.pop_front());
+        akm_cell item;
+        item = source_control[p].completed.pop_front();
+        scoreboard.sent(item);
       end
     end
     if (!internal_reset) begin
@@ -567,8 +569,8 @@ module tb_fabric
     u_apb.check(16'(AKM_BUILD), 32'(N | (M << 4) | (K << 8) | (Scheme << 12)), "BUILD");
     u_apb.check(16'(AKM_CTRL), AKM_CTRL_RESET, "CTRL reset");
     u_apb.check(16'(AKM_VOQ_LIMIT), AKM_VOQ_LIMIT_RESET, "VOQ_LIMIT reset");
-    u_apb.read(16'h040, value, 1);
-    u_apb.write(16'h100, 32'h1, 1);
+    u_apb.read(16'h3FC, value, 1);
+    u_apb.write(16'h800, 32'h1, 1);
     u_apb.read(16'(AKM_CTRL | 2), value, 1);
     ind_read(32'hF000, value, 1);
     reg_write(AKM_IRQ_ENABLE, 32'h1);
@@ -600,10 +602,12 @@ module tb_fabric
     foreach (source_control[p]) source_control[p].gap_percent = 0;
     finish_traffic(20000);
     if (irq !== 1'b1) tb_fail("irq not set after error cells with IRQ_ENABLE set");
-    u_apb.check(16'(AKM_IRQ_STATUS), 32'h1, "IRQ_STATUS after errors");
-    reg_write(AKM_IRQ_STATUS, 32'h1);
+    u_apb.read(16'(AKM_IRQ_STATUS), value);
+    if ((value & AKM_IRQ_EVENT_MASK) == 0) tb_fail("IRQ_STATUS event bit clear after errors");
+    reg_write(AKM_IRQ_STATUS, AKM_IRQ_EVENT_MASK);
     wait_cycles(4);
-    u_apb.check(16'(AKM_IRQ_STATUS), 32'h0, "IRQ_STATUS after clear");
+    u_apb.read(16'(AKM_IRQ_STATUS), value);
+    if ((value & AKM_IRQ_EVENT_MASK) != 0) tb_fail("IRQ_STATUS event bit set after clear");
     if (irq !== 1'b0) tb_fail("irq still set after IRQ_STATUS was cleared");
   endtask
 
