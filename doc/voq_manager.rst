@@ -8,12 +8,28 @@ sends accepts, commands the buffer readers and the dispatch notices, and
 receives credits. Queue ``v = h*K + j`` is VOQ(i,j,h), and its credits belong
 to egress port ``p = j*N + h``.
 
-The unit consists of three modules. ``akm_voq_manager`` holds the counters,
-the slot sample, the admission check, credit receive, events and the indirect
-registers. ``akm_voq_phase2`` holds the requests of the running phase 2, grant
-checks, accepts, dispatch commands and notices. ``akm_voq_open_grant`` resolves
-open grants and exists only in the CRRD-OG build. The manager holds its own
-slot timer (``u_slot_timer``), and "cycle ``c``" below is its slot cycle.
+The manager is split into the modules below. It holds its own slot timer
+(``u_slot_timer``), and "cycle ``c``" below is its slot cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - content
+   * - ``akm_voq_manager``
+     - counters, slot sample, admission check, credit receive, CM mask,
+       event register and indirect registers
+   * - ``akm_voq_phase2``
+     - requests of the running phase 2, grant checks, accepts, dispatch
+       commands and notices
+   * - ``akm_voq_open_grant``
+     - open grant resolution, CRRD-OG build only
+   * - ``akm_voq_resync``
+     - resynchronization freeze, epochs, replies and reply timeout
+   * - ``akm_voq_watchdog``
+     - starvation watchdog
+   * - ``akm_voq_events``, ``akm_voq_event_class``
+     - pending events, slot stamps and the choice of the event to send
 
 Parameters
 ----------
@@ -68,7 +84,8 @@ Ports
      - credit bus of egress port ``p``
    * - ``control``
      - ``akm_ctrl_if.unit``
-     - scheduler enable, iterations, VOQ limit
+     - scheduler enable, iterations, VOQ limit, watchdog threshold, resync
+       timeout, mask and resync changes
    * - ``events``
      - ``akm_event_if.source``
      - error events
@@ -149,6 +166,17 @@ edge (see `Open grants`_).
      -
      - +1
      - -1
+   * - resync reply registered in the previous cycle
+     - any
+     -
+     -
+     - set to ``8 - count``
+
+A reply replaces the credit count and ignores every other credit change of the
+same edge. None can meet it: the VOQ is frozen, so it has no phase-1 match, no
+open grant and no credit message, and its last lost request (from the phase 1
+of slot ``S-1``) returns at the end of slot ``S``, three slots before the OM
+takes its snapshot.
 
 Admission
 ---------
@@ -171,12 +199,15 @@ that same edge, that is after admissions, credits, lost requests, open grants
 and the phase-1 matches of the ending slot. VOQ ``v`` is eligible when
 
 * ``control.ctrl.sched_enable`` is set in cycle 7,
+* ``v`` is not frozen in cycle 7 and is not frozen at this edge (see
+  `Credit resynchronization`_),
 * ``occupancy_count[v] - inflight_count[v]`` after the edge is at least 1, and
 * ``credit_count[v]`` after the edge is at least 1.
 
 The sample therefore includes cells admitted in cycle 7 and credits of
 messages that arrived in cycle 6. A VOQ matched in phase 1 with its last
-uncommitted cell or its last credit is not eligible in the next slot.
+uncommitted cell or its last credit is not eligible in the next slot. A VOQ
+unfrozen by a reply at the end of cycle 7 joins the sample one slot later.
 
 To keep cycle 7 short, the manager precomputes both outcomes for each VOQ from
 registers and selects with ``match.voq_matched[v]``, masked by the CRRD-OG
@@ -194,9 +225,21 @@ parity. All its bits are zero in the other cycles and on links without a
 request. The manager keeps the VOQ of each request until the end of cycle 7 of
 the phase-2 slot.
 
-``match.link_enable`` is all ones, and ``match.iterations_minus_one`` is
-``control.ctrl.iterations_minus_one``. The matcher samples it at the slot
-start.
+``match.iterations_minus_one`` is ``control.ctrl.iterations_minus_one``. The
+matcher samples it at the slot start.
+
+CM masking
+----------
+
+``match.link_enable`` is a register, all ones after reset, that changes only at
+the end of cycle 7. A mask change (``control.ctrl.mask_update`` with
+``mask_value``) seen in any cycle of slot ``t``, cycle 7 included, is staged at
+the end of slot ``t`` and written as ``link_enable = ~mask_value`` at the end of
+slot ``t+1``. The phase 1 of slot ``S = t+2`` and every later one therefore
+runs without the masked links. When two changes arrive in one slot, the later
+one is used. The requests of the phase-1 matches of slot ``S-1`` are still sent
+in slot ``S``. The masked CM answers them with no grant, so they are lost and
+return their credits like any lost request.
 
 Grants
 ------
@@ -245,8 +288,9 @@ taken) and this slot's lost requests:
 * ``credits(v)`` is the credit count of the sample plus one if the request of
   ``v`` in this slot was lost.
 
-VOQ ``v`` can take an open grant when ``cells(v) >= 1``, ``credits(v) >= 1``
-and ``v`` has no regular grant in this slot. Open grants are taken in
+VOQ ``v`` can take an open grant when ``cells(v) >= 1``, ``credits(v) >= 1``,
+``v`` has no regular grant in this slot and ``v`` was not frozen in cycle 0.
+A VOQ unfrozen later in the slot takes no open grant before the next slot. Open grants are taken in
 ascending link order. An open grant for OM(j) on link ``r`` takes the lowest
 ``h`` (lowest ``v``) in G(i,j) that can take one and was not taken by a lower
 link. If no VOQ is left, the open grant is unused, and the link sends no
@@ -285,24 +329,99 @@ links that carry no cell to OM(j).
 Credits
 -------
 
-A message on ``credits[p]`` is taken in cycle ``t`` when ``valid = 1``,
-``reply = 0``, ``source = i`` and the parity is good. Its count is added to
-``credit_count[v]`` of ``v = h*K + j`` at the end of cycle ``t+1``. The epoch
-is not checked. Replies are ignored.
+Every egress port ``p`` has a 2-bit epoch in the IM, 0 after reset. A message
+on ``credits[p]`` is good in cycle ``t`` when ``valid = 1``, ``source = i``,
+the parity is good and ``epoch`` equals the epoch of ``p`` in cycle ``t``. A
+good message with ``reply = 0`` is a credit when ``v = h*K + j`` is not frozen
+in cycle ``t``, and its count is added to ``credit_count[v]`` at the end of
+cycle ``t+1``. Every other message is ignored, except a reply (see below).
 
 A message with bad parity is dropped by every IM, and exactly one IM reports
 it: the IM whose index equals the received ``source`` field, or IM 0 when that
 field is ``K`` or more. The report is event ``EvCreditParity`` with location
 ``p``.
 
+Credit resynchronization
+------------------------
+
+A resync change (``control.ctrl.resync_update``) covers one egress port
+(``ResyncPort``, ``p = resync_index``), every port of one OM
+(``ResyncModule``, ``j = resync_index``) or every port (``ResyncAll``). A change
+seen in any cycle of slot ``t`` is staged at the end of slot ``t``. Changes of
+one slot add up. At the end of slot ``t+1``, for every covered port:
+
+* the VOQ of the port becomes frozen from slot ``S = t+2`` on,
+* the epoch of the port advances by one (modulo 4), and
+* the timeout count of the port clears.
+
+A VOQ that is to be frozen at the end of cycle 7 is left out of the slot sample
+taken at that edge. A frozen VOQ is never in the sample and takes no open
+grant. Its phase-1 match of slot ``S-1``, if any, still goes through phase 2 in
+slot ``S``, and its outcome changes the counters as usual.
+
+A good message with ``reply = 1`` in cycle ``t`` is taken when the VOQ is
+frozen in cycle ``t`` and no freeze of its port happens at the end of cycle
+``t``. At the end of cycle ``t+1`` the credit count is set to ``8 - count``
+(0 for a count of 8 or more) and the freeze clears. A freeze at that same edge
+keeps the VOQ frozen. Replies of another epoch and replies to a VOQ that is not
+frozen are ignored, as are credit messages of another epoch after the
+unfreeze.
+
+The timeout count of a frozen VOQ increases at the end of every cycle 7. In
+cycle 0 of a slot, a frozen VOQ whose count is at least ``T``, where ``T`` is
+``control.ctrl.resync_timeout`` or 8, whichever is larger, reports
+``EvResyncTimeout`` and clears its count. The first report comes in cycle 0 of
+slot ``S+T``, and another follows every ``T`` slots until the fault manager
+restarts the resync, which clears the count.
+
+Starvation watchdog
+-------------------
+
+Each VOQ keeps a 16-bit count of waiting slots. At the end of cycle 7 of every
+slot:
+
+* a VOQ that took a regular grant (``voq_regular``) or an open grant in this
+  slot clears its count and may report again,
+* otherwise a VOQ that is in the slot sample of this slot adds one to its
+  count, which saturates at 65535.
+
+``EvWatchdog`` is reported at that edge when the count after it reaches
+``control.ctrl.watchdog_threshold``, the threshold is not 0, and the VOQ has not
+reported since its last grant. A threshold lowered below a running count
+reports at the next waiting slot.
+
 Events
 ------
 
-Events wait in a pending bit per link and per egress port, and one event is
-sent per cycle from a register. Grant events go first in ascending ``r``, then
-credit events in ascending ``p``. A second error of the same source while its
-event is pending is merged with it. An event is on the bus at the earliest in
-cycle 7 for a grant error, and two cycles after a bad credit message.
+Each source keeps a pending bit and, from the cycle that sets it, the slot
+number of that cycle and the detail of its event. A second error of a source
+whose event is pending is merged with it and keeps the first stamp and detail.
+No pending event is dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - sources
+     - detected in
+   * - grant
+     - link ``r``
+     - cycle 5
+   * - credit parity
+     - egress port ``p``
+     - the cycle of the message
+   * - resync timeout
+     - egress port ``p``
+     - cycle 0
+   * - watchdog
+     - VOQ ``v``
+     - cycle 7
+
+Every class loads one pending source into its own head register in the cycle
+after the head is empty, taking sources in round robin from the one after
+the last taken. The heads take turns by round robin as well, and the event
+chosen is registered on ``events``, so one event leaves per cycle. An event is
+on the bus at the earliest three cycles after its detection.
 
 .. list-table::
    :header-rows: 1
@@ -311,13 +430,19 @@ cycle 7 for a grant error, and two cycles after a bad credit message.
      - location
      - detail
    * - ``EvGrantParity``
-     - ``Location + r``
+     - ``Location + r`` (``8*i + r``, so ``r`` is the location modulo 8)
      - bits 7:6 reason (0 parity, 1 regular grant without a matching request,
        2 open grant without a request or outside CRRD-OG), bits 5:0 the grant
        message (valid, open, module, parity)
    * - ``EvCreditParity``
      - ``p``
      - bits 2:0 the reporting IM
+   * - ``EvResyncTimeout``
+     - ``p``
+     - bits 2:0 the reporting IM
+   * - ``EvWatchdog``
+     - ``64*i + v``
+     - ``v``
 
 Indirect registers
 ------------------
@@ -347,16 +472,10 @@ is not addressed to the manager, ``rsp_valid``, ``rsp_error`` and
 Reset
 -----
 
-Reset is synchronous. Every credit count resets to 8 and every other register
-to zero, so after reset no VOQ is eligible and no message is sent. The first
+Reset is synchronous. Every credit count resets to 8, ``link_enable`` to all
+ones and every other register to zero, so after reset no VOQ is eligible or
+frozen, every epoch is 0 and no message is sent. The first
 slot sample is taken at the end of cycle 7 of slot 0.
-
-Not yet built
--------------
-
-The resync freeze, the starvation watchdog and CM masking of
-``match.link_enable`` are not built. No VOQ is ever frozen, credit replies are
-ignored and the epoch is not checked.
 
 Checks
 ------
@@ -374,4 +493,9 @@ side. It asserts:
 * even parity of every request, accept and notice,
 * ``voq_matched`` consistent with the per-link matches, each VOQ matched on
   at most one link, and only eligible VOQs matched,
+* no frozen VOQ in the sample, matched, or taking an open grant (frozen in
+  cycle 0 of the slot or later), credit messages ignored while frozen, a reply
+  only to a frozen VOQ and never together with another credit change, a
+  timeout only in cycle 0 and while frozen,
+* ``link_enable`` changed only at the end of cycle 7,
 * the indirect answer two cycles after an addressed request.

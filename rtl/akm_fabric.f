@@ -30,6 +30,10 @@ common/akm_cell_buffer.sv
 im/akm_ingress_port.sv
 im/akm_voq_phase2.sv
 im/akm_voq_open_grant.sv
+im/akm_voq_resync.sv
+im/akm_voq_watchdog.sv
+im/akm_voq_event_class.sv
+im/akm_voq_events.sv
 im/akm_voq_manager.sv
 im/akm_matcher_pointers.sv
 im/akm_matcher_crrd_grant.sv

@@ -24,6 +24,11 @@ module akm_voq_manager_checker
     input logic [Queues-1:0]                     reserve_now,
     input logic [Queues-1:0]                     dispatch_now,
 
+    input logic [ Links-1:0] link_enable,
+    input logic [Queues-1:0] voq_frozen,
+    input logic [Queues-1:0] reply_apply,
+    input logic [Queues-1:0] timeout_expired,
+
     input logic [ Links-1:0]               match_valid,
     input logic [ Links-1:0][VoqWidth-1:0] match_voq,
     input logic [Queues-1:0]               voq_matched,
@@ -106,6 +111,43 @@ module akm_voq_manager_checker
     cover property (dispatch_now[v]);
   end
 
+  // resync freeze
+  logic [Queues-1:0] frozen_at_slot_start;
+
+  always_ff @(posedge clk) begin
+    if (rst) frozen_at_slot_start <= '0;
+    else if (slot_cycle == SlotCycleWidth'(0)) frozen_at_slot_start <= voq_frozen;
+  end
+
+  for (genvar v = 0; v < Queues; v++) begin : g_freeze
+    a_frozen_not_sampled :
+    assert property (eligible[v] |-> !voq_frozen[v]);
+    a_frozen_no_open_grant :
+    assert property (open_now[v] |-> !voq_frozen[v] && !frozen_at_slot_start[v]);
+    a_frozen_no_match :
+    assert property (reserve_now[v] |-> !voq_frozen[v]);
+    a_reply_only_when_frozen :
+    assert property (reply_apply[v] |-> voq_frozen[v]);
+    a_reply_meets_no_change :
+    assert property (reply_apply[v] |->
+        !(reserve_now[v] | open_now[v] | lost_now[v]) && arrival_count[v] == '0);
+    a_frozen_credits_ignored :
+    assert property (voq_frozen[v] && $past(voq_frozen[v]) |-> arrival_count[v] == '0);
+    a_timeout_when_frozen :
+    assert property (timeout_expired[v] |-> voq_frozen[v] && slot_cycle == SlotCycleWidth'(0));
+
+    c_freeze :
+    cover property ($rose(voq_frozen[v]));
+    c_reply :
+    cover property (reply_apply[v]);
+    c_timeout :
+    cover property (timeout_expired[v]);
+  end
+
+  // masked links change only at the slot boundary
+  a_link_enable_stable :
+  assert property (slot_cycle != LastCycle |=> $stable(link_enable));
+
   // one link per matched VOQ
   for (genvar r = 0; r < Links; r++) begin : g_link
     for (genvar other = r + 1; other < Links; other++) begin : g_other
@@ -164,7 +206,8 @@ module akm_voq_manager_checker
 
   // events
   a_event_code :
-  assert property (event_valid |-> event_code == EvGrantParity || event_code == EvCreditParity);
+  assert property (event_valid |-> event_code inside {EvGrantParity, EvCreditParity,
+                                                     EvResyncTimeout, EvWatchdog});
 
   // indirect answer two cycles after an addressed request
   logic addressed;
@@ -200,6 +243,10 @@ bind akm_voq_manager akm_voq_manager_checker #(
     .open_now        (open_now),
     .reserve_now     (reserve_now),
     .dispatch_now    (dispatch_now),
+    .link_enable     (link_enable),
+    .voq_frozen      (voq_frozen),
+    .reply_apply     (reply_apply),
+    .timeout_expired (timeout_expired),
     .match_valid     (match.match_valid),
     .match_voq       (match.match_voq),
     .voq_matched     (match.voq_matched),

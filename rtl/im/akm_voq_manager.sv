@@ -38,6 +38,7 @@ module akm_voq_manager
   logic [SlotCycleWidth-1:0] slot_cycle;
   logic [     SlotWidth-1:0] slot_number;
   logic                      slot_last;
+  logic                      slot_first;
 
   akm_slot_timer u_slot_timer (
       .clk        (clk),
@@ -46,6 +47,8 @@ module akm_voq_manager
       .slot_number(slot_number),
       .slot_last  (slot_last)
   );
+
+  assign slot_first = (slot_cycle == SlotCycleWidth'(0));
 
   // per-VOQ state
   logic        [ Queues-1:0][OccupancyWidth-1:0]                occupancy_count;
@@ -120,12 +123,43 @@ module akm_voq_manager
     end
   end
 
+  // resync freeze, epochs and replies
+  logic [Queues-1:0]                  voq_frozen;
+  logic [Queues-1:0]                  freeze_next;
+  logic [Queues-1:0]                  credit_take;
+  logic [Queues-1:0]                  reply_apply;
+  logic [Queues-1:0][CreditWidth-1:0] reply_credits;
+  logic [Queues-1:0]                  timeout_expired;
+
+  akm_voq_resync #(
+      .Modules    (Modules),
+      .Ports      (Ports),
+      .ModuleIndex(ModuleIndex)
+  ) u_resync (
+      .clk            (clk),
+      .rst            (rst),
+      .slot_first     (slot_first),
+      .slot_last      (slot_last),
+      .resync_update  (control.ctrl.resync_update),
+      .resync_scope   (control.ctrl.resync_scope),
+      .resync_index   (control.ctrl.resync_index),
+      .resync_timeout (control.ctrl.resync_timeout),
+      .credit_message (credit_message),
+      .voq_frozen     (voq_frozen),
+      .freeze_next    (freeze_next),
+      .credit_take    (credit_take),
+      .reply_apply    (reply_apply),
+      .reply_credits  (reply_credits),
+      .timeout_expired(timeout_expired)
+  );
+
   // phase 2
   logic [Queues-1:0] cells_one;
   logic [Queues-1:0] cells_two;
   logic [Queues-1:0] credits_one;
   logic [Queues-1:0] credits_two;
   logic [Queues-1:0] voq_lost;
+  logic [Queues-1:0] voq_regular;
   logic [Queues-1:0] voq_open;
   logic [Queues-1:0] voq_drop;
   logic [Queues-1:0] voq_dispatched;
@@ -158,6 +192,7 @@ module akm_voq_manager
       .cells_two         (cells_two),
       .credits_one       (credits_one),
       .credits_two       (credits_two),
+      .voq_frozen        (voq_frozen),
       .request_message   (request_message),
       .grant_message     (grant_message),
       .accept_message    (accept_message),
@@ -167,6 +202,7 @@ module akm_voq_manager
       .notice_port       (notice_port),
       .notice_parity     (notice_parity),
       .voq_lost          (voq_lost),
+      .voq_regular       (voq_regular),
       .voq_open          (voq_open),
       .voq_drop          (voq_drop),
       .voq_dispatched    (voq_dispatched),
@@ -174,7 +210,32 @@ module akm_voq_manager
       .grant_error_detail(grant_error_detail)
   );
 
-  assign match.link_enable = '1;
+  // mask changes take effect at the second slot boundary after their update
+  logic             mask_staged_valid;
+  logic [Links-1:0] mask_staged;
+  logic             mask_next_valid;
+  logic [Links-1:0] mask_next;
+  logic [Links-1:0] link_enable;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mask_staged_valid <= 1'b0;
+      mask_staged       <= '0;
+      mask_next_valid   <= 1'b0;
+      mask_next         <= '0;
+      link_enable       <= '1;
+    end else if (slot_last) begin
+      mask_staged_valid <= 1'b0;
+      mask_next_valid <= mask_staged_valid | control.ctrl.mask_update;
+      mask_next <= control.ctrl.mask_update ? control.ctrl.mask_value[Links-1:0] : mask_staged;
+      if (mask_next_valid) link_enable <= ~mask_next;
+    end else if (control.ctrl.mask_update) begin
+      mask_staged_valid <= 1'b1;
+      mask_staged       <= control.ctrl.mask_value[Links-1:0];
+    end
+  end
+
+  assign match.link_enable = link_enable;
   assign match.iterations_minus_one = control.ctrl.iterations_minus_one;
   assign match.eligible = eligible;
 
@@ -209,14 +270,18 @@ module akm_voq_manager
         inflight_count[v] <= inflight_count[v] + InflightWidth'(reserve_now[v])
             + InflightWidth'(open_now[v]) - InflightWidth'(lost_now[v])
             - InflightWidth'(dispatch_now[v]);
-        credit_count[v] <= credit_count[v] + arrival_count[v] + CreditWidth'(lost_now[v])
-            - CreditWidth'(reserve_now[v]) - CreditWidth'(open_now[v]);
+        if (reply_apply[v]) begin
+          credit_count[v] <= reply_credits[v];
+        end else begin
+          credit_count[v] <= credit_count[v] + arrival_count[v] + CreditWidth'(lost_now[v])
+              - CreditWidth'(reserve_now[v]) - CreditWidth'(open_now[v]);
+        end
       end
     end
   end
 
   // slot sample: both outcomes are formed from registers, and voq_matched
-  // picks one late in cycle 7
+  // picks one late in cycle 7. A queue unfrozen at this edge joins one slot later.
   logic [Queues-1:0] eligible_if_free;
   logic [Queues-1:0] eligible_if_matched;
 
@@ -243,7 +308,7 @@ module akm_voq_manager
       eligible <= '0;
     end else if (slot_last) begin
       for (int v = 0; v < Queues; v++) begin
-        eligible[v] <= control.ctrl.sched_enable &
+        eligible[v] <= control.ctrl.sched_enable & !voq_frozen[v] & !freeze_next[v] &
             ((match.voq_matched[v] & !voq_drop[v]) ? eligible_if_matched[v] : eligible_if_free[v]);
       end
     end
@@ -257,14 +322,7 @@ module akm_voq_manager
       arrival_count <= '0;
     end else begin
       for (int v = 0; v < Queues; v++) begin
-        arrival_count[v] <= '0;
-        if (credit_message[v].valid && !credit_message[v].reply &&
-            credit_message[v].source == ModuleWidth'(ModuleIndex) &&
-            credit_parity(
-                credit_message[v]
-            ) == credit_message[v].parity) begin
-          arrival_count[v] <= credit_message[v].count;
-        end
+        arrival_count[v] <= credit_take[v] ? credit_message[v].count : '0;
       end
     end
   end
@@ -279,58 +337,51 @@ module akm_voq_manager
     end
   end
 
-  // events
-  logic   [ Links-1:0]                       grant_pending;
-  logic   [ Links-1:0][EventDetailWidth-1:0] grant_detail;
-  logic   [Queues-1:0]                       credit_pending;
-  logic   [ Links-1:0]                       grant_served;
-  logic   [Queues-1:0]                       credit_served;
-  logic                                      event_found;
-  event_t                                    event_next;
+  // starvation watchdog
+  logic [Queues-1:0] starved;
 
-  always_comb begin
-    grant_served  = '0;
-    credit_served = '0;
-    event_found   = 1'b0;
-    event_next    = '0;
-    for (int r = 0; r < Links; r++) begin
-      if (!event_found && grant_pending[r]) begin
-        event_found         = 1'b1;
-        grant_served[r]     = 1'b1;
-        event_next.code     = EvGrantParity;
-        event_next.location = Location + EventLocationWidth'(r);
-        event_next.detail   = grant_detail[r];
-      end
-    end
-    for (int j = 0; j < Modules; j++) begin
-      for (int h = 0; h < Ports; h++) begin
-        if (!event_found && credit_pending[h*Modules+j]) begin
-          event_found                = 1'b1;
-          credit_served[h*Modules+j] = 1'b1;
-          event_next.code            = EvCreditParity;
-          event_next.location        = EventLocationWidth'(j * Ports + h);
-          event_next.detail          = EventDetailWidth'(ModuleIndex);
-        end
-      end
-    end
-  end
+  akm_voq_watchdog #(
+      .Queues(Queues)
+  ) u_watchdog (
+      .clk      (clk),
+      .rst      (rst),
+      .slot_last(slot_last),
+      .threshold(control.ctrl.watchdog_threshold),
+      .in_sample(eligible),
+      .granted  (voq_regular | voq_open),
+      .starved  (starved)
+  );
+
+  // events
+  logic   event_found;
+  event_t event_next;
+
+  akm_voq_events #(
+      .Modules    (Modules),
+      .Ports      (Ports),
+      .Links      (Links),
+      .ModuleIndex(ModuleIndex),
+      .Location   (Location)
+  ) u_events (
+      .clk               (clk),
+      .rst               (rst),
+      .slot_number       (slot_number),
+      .grant_error       (grant_error),
+      .grant_error_detail(grant_error_detail),
+      .credit_error      (credit_error),
+      .timeout_expired   (timeout_expired),
+      .starved           (starved),
+      .event_found       (event_found),
+      .event_next        (event_next)
+  );
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      grant_pending     <= '0;
-      grant_detail      <= '0;
-      credit_pending    <= '0;
       events.valid      <= 1'b0;
       events.event_info <= '0;
     end else begin
-      grant_pending     <= (grant_pending & ~grant_served) | grant_error;
-      credit_pending    <= (credit_pending & ~credit_served) | credit_error;
       events.valid      <= event_found;
       events.event_info <= event_next;
-      events.event_info.slot <= slot_number;
-      for (int r = 0; r < Links; r++) begin
-        if (grant_error[r]) grant_detail[r] <= grant_error_detail[r];
-      end
     end
   end
 
@@ -385,9 +436,6 @@ module akm_voq_manager
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{regs.req_wdata, control.ctrl.mask_update, control.ctrl.mask_value,
-                           control.ctrl.watchdog_threshold, control.ctrl.resync_timeout,
-                           control.ctrl.resync_update, control.ctrl.resync_scope,
-                           control.ctrl.resync_index};
+  assign unused_inputs = ^{regs.req_wdata, control.ctrl.mask_value};
 
 endmodule

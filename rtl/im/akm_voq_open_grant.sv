@@ -17,6 +17,7 @@ module akm_voq_open_grant
     input logic [Queues-1:0] cells_two,
     input logic [Queues-1:0] credits_one,
     input logic [Queues-1:0] credits_two,
+    input logic [Queues-1:0] voq_frozen,
 
     // phase-2 outcome, cycle 5
     input logic [ Links-1:0]                  link_open,
@@ -41,6 +42,7 @@ module akm_voq_open_grant
   logic [Queues-1:0]                  sample_cells_two;
   logic [Queues-1:0]                  sample_credits_one;
   logic [Queues-1:0]                  sample_credits_two;
+  logic [Queues-1:0]                  sample_frozen;
 
   logic [Queues-1:0]                  candidate;
   logic [Queues-1:0]                  last_unit;
@@ -62,11 +64,13 @@ module akm_voq_open_grant
       sample_cells_two   <= '0;
       sample_credits_one <= '0;
       sample_credits_two <= '0;
+      sample_frozen      <= '0;
     end else if (slot_cycle == SampleCycle) begin
       sample_cells_one   <= cells_one;
       sample_cells_two   <= cells_two;
       sample_credits_one <= credits_one;
       sample_credits_two <= credits_two;
+      sample_frozen      <= voq_frozen;
     end
   end
 
@@ -82,7 +86,7 @@ module akm_voq_open_grant
       cells_last   = voq_lost[v] ? !sample_cells_one[v] : (sample_cells_one[v] & !sample_cells_two[v]);
       credits_last = voq_lost[v] ? !sample_credits_one[v] :
           (sample_credits_one[v] & !sample_credits_two[v]);
-      candidate[v] = cells_left & credits_left & !voq_granted[v];
+      candidate[v] = cells_left & credits_left & !voq_granted[v] & !sample_frozen[v];
       last_unit[v] = cells_last | credits_last;
     end
   end

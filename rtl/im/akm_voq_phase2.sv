@@ -23,6 +23,7 @@ module akm_voq_phase2
     input logic [Queues-1:0] cells_two,
     input logic [Queues-1:0] credits_one,
     input logic [Queues-1:0] credits_two,
+    input logic [Queues-1:0] voq_frozen,
 
     // scheduling messages
     output request_t [Links-1:0] request_message,
@@ -38,6 +39,7 @@ module akm_voq_phase2
 
     // counter changes
     output logic [Queues-1:0] voq_lost,
+    output logic [Queues-1:0] voq_regular,
     output logic [Queues-1:0] voq_open,
     output logic [Queues-1:0] voq_drop,
     output logic [Queues-1:0] voq_dispatched,
@@ -204,6 +206,7 @@ module akm_voq_phase2
         .cells_two  (cells_two),
         .credits_one(credits_one),
         .credits_two(credits_two),
+        .voq_frozen (voq_frozen),
         .link_open  (link_open),
         .link_module(link_module),
         .voq_lost   (voq_requested & ~voq_granted),
@@ -216,12 +219,14 @@ module akm_voq_phase2
   end else begin : g_no_open
     logic unused_levels;
 
-    assign unused_levels = ^{cells_one, cells_two, credits_one, credits_two, link_open};
+    assign unused_levels = ^{cells_one, cells_two, credits_one, credits_two, voq_frozen, link_open};
     assign link_taken = '0;
     assign link_voq = '0;
     assign voq_open = '0;
     assign voq_drop = '0;
   end
+
+  assign voq_regular = voq_granted_q;
 
   // accepts and pointer update
   always_comb begin
