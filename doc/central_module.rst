@@ -25,7 +25,7 @@ Central arbiter
      - Crossbar configuration of the current data slot.
    * - ``control``
      - ``akm_ctrl_if.unit``
-     - Scheduler enable, for the drained state.
+     - Scheduler enable, for the drained state, and mask changes.
    * - ``events``
      - ``akm_event_if.source``
      - Parity and accept events of the CM, one per cycle.
@@ -48,7 +48,8 @@ Phase 2 runs as a fixed pipeline inside the slot. Every step is registered.
      - step
    * - 0
      - Requests are captured. A request with bad parity, or with an OM index of
-       ``K`` or above, is dropped and raises EvRequestParity.
+       ``K`` or above, is dropped and raises EvRequestParity. A masked CM
+       captures no request.
    * - 1
      - Each LC(r,j) grants one of the requests for OM(j), the first at or after
        P_C(r,j) in IM order.
@@ -77,6 +78,28 @@ open, and not from the accepts, so a corrupted accept cannot change what the
 crossbar carries. An open grant that the IM declines leaves its output
 configured to an idle link, which carries a zero sideband.
 
+Masking
+~~~~~~~
+
+The arbiter keeps its own mask bit ``masked``, 0 after reset. A mask change
+(``control.ctrl.mask_update``) seen in any cycle of slot ``t``, cycle 7
+included, is staged at the end of slot ``t``, and ``mask_value[r]`` is written
+to ``masked`` at the end of slot ``t+1``. When two changes arrive in one slot,
+the later one is used.
+
+From slot ``S = t+2`` on, while ``masked`` is set, the arbiter captures no
+request in cycle 0. It therefore issues no regular or open grant, moves no
+pointer and configures no crossbar output at the end of cycle 7. Requests
+received while masked raise no event, whatever their parity. The requests of
+slot ``S``, which come from the phase-1 matches of slot ``S-1``, are lost at
+their IMs, which return the credits. The configuration registered at the end
+of slot ``S-1`` still carries the cells of data slot ``S``, so data slot ``S``
+is the last one that carries cells through CM(r). Accepts are checked as
+usual, and since no grant is sent, any valid accept is a mismatch.
+
+Unmasking works the same way. The first requests captured are those of slot
+``S'``.
+
 Accept check
 ~~~~~~~~~~~~
 
@@ -97,7 +120,8 @@ it is compared with the grant sent on the same link.
 
 Any other accept raises EvAcceptMismatch. A regular grant that the IM does
 not accept (for example because the grant arrived with bad parity) is
-therefore reported as a mismatch.
+therefore reported as a mismatch, with detail bit 15 set. The fault manager
+counts these events towards the masking of CM(r).
 
 Events
 ~~~~~~
@@ -116,11 +140,13 @@ CM that fails on most links every slot loses events. A lost event pulses
    * - EvRequestParity
      - [11] request valid, [10:8] OM index, [7] parity bit, [2:0] IM ``i``
    * - EvAcceptParity, EvAcceptMismatch
-     - [14] grant valid, [13] grant open, [12:10] grant OM index, [9] accept
-       valid, [8] accept open, [7:5] accept OM index, [4] accept parity bit,
-       [2:0] IM ``i``
+     - [15] regular grant without accept (grant valid and not open, accept not
+       valid), [14] grant valid, [13] grant open, [12:10] grant OM index, [9]
+       accept valid, [8] accept open, [7:5] accept OM index, [4] accept parity
+       bit, [2:0] IM ``i``
 
-Unlisted detail bits are zero. The location is the ``Location`` parameter.
+Unlisted detail bits are zero. The location is the ``Location`` parameter,
+which is ``r`` in the fabric.
 
 Pointer access
 ~~~~~~~~~~~~~~
@@ -177,6 +203,9 @@ output arbiters and open grants written from the matching rules, check that
 grants appear only in the grant cycle with even parity, that pointers and the
 crossbar configuration change only at the slot boundary and follow the regular
 grants, and that indirect answers come exactly two cycles after the request.
+While masked, the arbiter holds no captured request, sends no grant and
+configures no crossbar output, and ``masked`` changes only at the slot
+boundary.
 The crossbar checker keeps the configurations of three data slots and checks
 that the one in force matches the capture window above in every cycle, and
 that every output equals the selected input of the previous cycle.

@@ -21,6 +21,7 @@ module akm_central_arbiter_checker
     input logic [Modules-1:0][ModuleWidth-1:0] xbar_select,
 
     input logic sched_enable,
+    input logic masked,
 
     input logic                    req_valid,
     input logic [IndAddrWidth-1:0] req_addr,
@@ -139,6 +140,25 @@ module akm_central_arbiter_checker
     assert property (xbar_valid[j] |-> int'(xbar_select[j]) < Modules);
   end
 
+  // a masked CM grants nothing and configures no output
+  a_no_request_while_masked :
+  assert property (masked && slot_cycle != '0 |-> request_valid == '0);
+  a_no_grant_while_masked :
+  assert property (masked |-> grant_drive == '0);
+  a_no_crossbar_while_masked :
+  assert property ($past(
+      slot_cycle
+  ) == AcceptAt && $past(
+      masked
+  ) && !$past(
+      rst
+  ) |-> xbar_valid == '0);
+  a_mask_at_boundary :
+  assert property (!$stable(masked) |-> $past(slot_cycle) == AcceptAt);
+
+  c_masked_slot :
+  cover property (masked && slot_cycle == GrantAt);
+
   a_no_open_without_scheme :
   assert property (Scheme != int'(SchemeCrrdOg) |-> !(|expected_open));
 
@@ -227,6 +247,7 @@ bind akm_central_arbiter akm_central_arbiter_checker #(
     .xbar_valid    (xbar.valid),
     .xbar_select   (xbar.select),
     .sched_enable  (control.ctrl.sched_enable),
+    .masked        (masked),
     .req_valid     (regs.req_valid),
     .req_addr      (regs.req_addr),
     .req_write     (regs.req_write),

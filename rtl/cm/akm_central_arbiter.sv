@@ -80,6 +80,13 @@ module akm_central_arbiter
   logic     [DrainCountWidth-1:0]                  disabled_boundaries;
   logic                                            drained;
 
+  // mask of this CM, staged over two slot boundaries
+  logic                                            mask_staged_valid;
+  logic                                            mask_staged;
+  logic                                            mask_next_valid;
+  logic                                            mask_next;
+  logic                                            masked;
+
   akm_slot_timer u_slot_timer (
       .clk        (clk),
       .rst        (rst),
@@ -94,14 +101,33 @@ module akm_central_arbiter
     assign sched[im].grant = grant_drive[im];
   end
 
-  // request capture
+  // mask changes take effect at the second slot boundary after their update
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mask_staged_valid <= 1'b0;
+      mask_staged       <= 1'b0;
+      mask_next_valid   <= 1'b0;
+      mask_next         <= 1'b0;
+      masked            <= 1'b0;
+    end else if (slot_last) begin
+      mask_staged_valid <= 1'b0;
+      mask_next_valid <= mask_staged_valid | control.ctrl.mask_update;
+      mask_next <= control.ctrl.mask_update ? control.ctrl.mask_value[CentralIndex] : mask_staged;
+      if (mask_next_valid) masked <= mask_next;
+    end else if (control.ctrl.mask_update) begin
+      mask_staged_valid <= 1'b1;
+      mask_staged       <= control.ctrl.mask_value[CentralIndex];
+    end
+  end
+
+  // request capture, nothing is taken while masked
   always_ff @(posedge clk) begin
     if (rst) begin
       request_valid  <= '0;
       request_output <= '0;
     end else if (slot_cycle == SlotCycleWidth'(RequestCycle)) begin
       for (int im = 0; im < Modules; im++) begin
-        request_valid[im] <= request_in[im].valid && (request_parity(
+        request_valid[im] <= !masked && request_in[im].valid && (request_parity(
             request_in[im]
         ) == request_in[im].parity) && (int'(request_in[im].module_index) < Modules);
         request_output[im] <= request_in[im].module_index;
@@ -275,7 +301,8 @@ module akm_central_arbiter
       link_event_valid <= '0;
     end else begin
       for (int im = 0; im < Modules; im++) begin
-        link_event_valid[im] <= (slot_cycle == SlotCycleWidth'(RequestCycle)) && request_bad[im];
+        link_event_valid[im] <= (slot_cycle == SlotCycleWidth'(RequestCycle)) && request_bad[im]
+            && !masked;
         link_event_valid[Modules+im] <= (slot_cycle == SlotCycleWidth'(AcceptCycle))
             && (accept_bad[im] || !accept_match[im]);
       end
@@ -299,6 +326,7 @@ module akm_central_arbiter
       link_event_info[Modules+im].location <= Location;
       link_event_info[Modules+im].slot <= slot_number;
       link_event_info[Modules+im].detail <= EventDetailWidth'({
+        grant_issued[im].valid && !grant_issued[im].open && !accept_in[im].valid,
         grant_issued[im].valid,
         grant_issued[im].open,
         grant_issued[im].module_index,
@@ -408,6 +436,6 @@ module akm_central_arbiter
   end
 
   logic unused_control;
-  assign unused_control = ^{slot_number, control.ctrl};
+  assign unused_control = ^{control.ctrl};
 
 endmodule
