@@ -61,3 +61,20 @@ model-%:
 # mutants: planted test bugs of the table, each run on a copy against its test
 mutants: tools
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --work $(BUILD_DIR)/mutants
+
+# coverage: the ci rows in Verilator with line and branch coverage of rtl/
+coverage:
+	@command -v verilator_coverage >/dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
+	python3 dv/coverage/run_coverage.py dv/tests.txt --jobs $(JOBS) --work $(BUILD_DIR)/coverage
+
+# formal: proofs at small sizes, one SymbiYosys run per file in dv/formal
+PROOFS := cell_buffer rr_arbiter
+
+.PHONY: formal
+
+formal: $(addprefix formal-,$(PROOFS))
+
+formal-%:
+	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f --prefix $(BUILD_DIR)/formal/$* dv/formal/akm_$*.sby
