@@ -499,6 +499,173 @@ Known issues
        run fails the scoreboard on the first admissions, where the simulator
        passes. The cause has not been found, so no coverage has been measured.
 
+Worked examples
+---------------
+
+``tb_examples`` (``dv/tb/tb_examples.sv``, file list ``dv/tb/tb_examples.f``)
+runs the examples of section 3 of "Ocena wybranych algorytmów planowania
+przepływu pakietów w trzysekcyjnym polu Closa" (Kleban and Wieczorek,
+PWT 2005) on the whole fabric at ``N = M = K = 3``, and tests pointer access
+through the registers. It places ``akm_fabric`` as ``dut`` with ``Scheme``
+from the command line and reuses the port and APB models, the cell package,
+the bound checkers and the schedule checker of ``tb_fabric``. The schedule
+checker compares every dispatch of every test with the transaction model,
+which is preloaded with each pointer written to the fabric. The model is fed
+the ``CTRL`` fields as the units see them, copied at the end of each slot, so
+an enable written in slot ``W`` first applies to the sample taken at the end
+of slot ``W+1``. A test is chosen with ``+test=NAME``::
+
+  tools/simulate --filelist dv/tb/tb_examples.f --top tb_examples --param Scheme=0 --plusarg test=crrd_example --seed 1
+
+Each test ends with ``TEST PASSED`` or ``TEST FAILED`` and the sum of the
+errors of the testbench, the APB model, the schedule checker and the fabric
+checker. Every failing check also calls ``$error``. A run longer than
+``+max_cycles`` (200,000 by default) is ended as a failure.
+
+Example passes
+~~~~~~~~~~~~~~
+
+Each example runs as several passes. A pass disables the scheduler, waits
+for STATUS.DRAINED, writes every pointer of spaces 6 and 7 (the figure's
+values, 0 elsewhere) and reads them back. It then sends one cell to each VOQ
+of the figure and checks through space 5 that exactly these VOQs hold one
+cell. One cell per VOQ is needed because phase 1 runs on pointers one slot
+old. The enable is then written in cycle 2 of slot ``W`` and cleared one slot
+later (two slots later in CRRD-OG), so that exactly one slot sample (two in
+CRRD-OG) sees the scheduler enabled. Phase 1 of the figure's matching runs in
+slot ``W+2``, phase 2 in ``W+3`` and the cells move in ``W+4``.
+
+From ``W`` until the scheduler has drained again the testbench logs every
+valid request in slot cycle 0, grant in slot cycle 4 and accept in slot cycle
+7 on ``sched_link``, and every read command on ``read_port``. The log must
+equal the expected messages exactly. After the drain every pointer is read
+and compared with the moves that the figure implies and with the model.
+The scheduler is then enabled until every cell has left, and every cell must
+reach the egress port of its header with 8 beats, ``tuser`` clear and all 256
+bytes unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - example
+     - passes
+     - cells
+     - preloaded pointers
+   * - CRRD, figures 2 to 4
+     - 1, 2 and 4 iterations
+     - VOQ(0,0), VOQ(0,3), VOQ(0,4), VOQ(0,6)
+     - P_L(0,2) = 3. With 4 iterations P_L(0,0) = 7, P_L(0,1) = 8,
+       P_L(0,2) = 1 and P_V(0,0) = 2 instead, so every choice wraps.
+   * - CMSD, figures 5 to 7
+     - 1, 2 and 4 iterations
+     - VOQ(0,0,0), VOQ(0,0,1), VOQ(0,1,2)
+     - P_ML(0,2) = 1, P_SL(0,1,2) = 2. With 4 iterations also
+       P_ML(0,0) = P_ML(0,1) = 2, P_SL(0,0,0) = P_SL(0,0,1) = 2 and
+       P_V(0,0,0) = 2.
+   * - CRRD-OG, figures 8 and 9
+     - 1 iteration, and 4 iterations with a later cell
+     - VOQ(0,3), VOQ(1,6), VOQ(2,7) and VOQ(1,8)
+     - P_C(0,1) = 2.
+
+The pointers with other values in the 4-iteration passes are chosen from the
+sets that the figures allow, so that the arbiters must wrap to reach the
+figure's choice. The CRRD-OG example needs VOQ(1,8) to be outside the phase 1
+of the figure and in the next sample, where the open grant finds it. With one
+iteration all three link arbiters of IM 1 grant VOQ(1,6), so VOQ(1,8) stays
+unmatched although its cell arrives with the others. With four iterations it
+would take link 1 in the second iteration, so its cell is sent in cycle 2 of
+slot ``W+1`` instead, and the testbench checks that its last beat is accepted
+between cycle 7 of ``W+1`` and cycle 6 of ``W+2``.
+
+.. list-table:: Expected messages, phase 2 in slot W+3 and reads in W+4
+   :header-rows: 1
+
+   * - example
+     - requests, grants and accepts
+     - reads in slot cycle ``r``
+     - pointers after the drain
+   * - CRRD
+     - IM 0 links 0 and 2 request OM 0 and get and accept regular grants.
+       With 2 or more iterations link 1 requests OM 1 as well.
+     - link 0 VOQ 0, link 2 VOQ 3, link 1 VOQ 4 with 2 or more iterations
+     - P_L(0,0) = 1, P_V(0,0) = 1, P_L(0,2) = 4, P_V(0,3) = 0,
+       P_C(0,0) = 1, P_C(2,0) = 1, and with the second iteration
+       P_L(0,1) = 5, P_V(0,4) = 2, P_C(1,1) = 1
+   * - CMSD
+     - IM 0 link 0 requests OM 0 and link 2 OM 1, both granted and
+       accepted. With 2 or more iterations link 1 requests OM 0 as well.
+     - link 0 VOQ 0, link 2 VOQ 7, link 1 VOQ 3 with 2 or more iterations
+     - P_ML(0,0) = 1, P_SL(0,0,0) = 1, P_V(0,0) = 1, P_ML(0,2) = 2,
+       P_SL(0,1,2) = 0, P_V(0,7) = 0, P_C(0,0) = 1, P_C(2,1) = 1, and with
+       the second iteration P_ML(0,1) = 1, P_SL(0,0,1) = 2, P_V(0,3) = 2,
+       P_C(1,0) = 1
+   * - CRRD-OG
+     - Link 0 of IMs 0 and 1 requests OM 0 and link 0 of IM 2 OM 1. IMs 0
+       and 2 get and accept regular grants, IM 1 gets and accepts an open
+       grant for OM 2.
+     - link 0 of IM 0 VOQ 3, of IM 1 VOQ 8, of IM 2 VOQ 7
+     - P_L(0,0) = 4, P_V(0,3) = 1, P_L(2,0) = 8, P_V(2,7) = 1,
+       P_C(0,0) = 1, P_C(0,1) = 0, and every pointer of IM 1 and P_C(0,2)
+       still 0
+
+Every pointer not listed keeps its preloaded value. In CRRD-OG the phase-1
+match of VOQ(1,8) that runs beside the open grant must be dropped, so no
+request may appear in slot ``W+4``, and the cell of VOQ(1,6) that lost phase
+2 leaves later under the model's schedule.
+
+Pointer access
+~~~~~~~~~~~~~~
+
+``pointer_access`` runs in the CRRD and CMSD builds. Every write below that
+is expected to be refused must end with PSLVERR, and the pointers are read
+back afterwards.
+
+#. With the scheduler running after reset, writes to P_L or P_ML, P_V, P_C
+   and, in CMSD, P_SL are refused and every pointer still reads 0.
+#. One cell for VOQ(0,4) is sent. In cycle 2 of its phase-2 slot the
+   scheduler is disabled and P_L(0,0) (P_ML(0,0)) and P_C(0,1) are written
+   before the drain. Both writes are refused, and after the drain the
+   pointers hold the moves of the grant (P_L(0,0) = 5, or P_ML(0,0) = 2 and
+   P_SL(0,1,0) = 2, P_V(0,4) = 1 and P_C(0,1) = 1), as the model does.
+#. Every pointer is written with a legal value and read back.
+#. Values at the top of each range or with bit 31 set, link and VOQ indices
+   out of range, P_SL in CRRD or with ``j`` or ``r`` out of range, kind 3,
+   P_C of OM ``K``, space 7 addresses with bits 7:3 set, and IM or CM
+   index 3 are all refused, a read of kind 3 too, and no pointer changes.
+#. The scheduler is enabled. A slot later STATUS.DRAINED reads 0 and
+   writes are refused.
+#. The scheduler is disabled in slot ``s`` with nothing in flight, and a
+   write of P_V(1,5) is made in cycle 1 of slots ``s+1``, ``s+2`` and
+   ``s+3``. The first two are refused with STATUS.DRAINED at 0, the third is
+   taken with STATUS.DRAINED at 1.
+#. With the scheduler enabled, 54 cells from all ports run on the written
+   pointers and are checked by the model cell by cell. After a final drain
+   every pointer equals the model's.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - result
+   * - ``crrd_example``
+     - CRRD
+     - passed
+   * - ``cmsd_example``
+     - CMSD
+     - passed
+   * - ``crrd_og_example``
+     - CRRD-OG
+     - passed
+   * - ``pointer_access``
+     - CRRD and CMSD
+     - passed
+
+Each run takes about 10 seconds in the simulator, with seed 1.
+
 Dispatch matcher testbench
 --------------------------
 
