@@ -390,8 +390,9 @@ Tests
        parity, a short cell, a long cell and a destination outside the build.
        ``ID``, ``BUILD``, the reset values, unmapped, misaligned and
        unanswered addresses and the interrupt are checked.
-     - Every counter matches, ``irq`` is set after the errors with
-       ``IRQ_ENABLE`` set and falls when ``IRQ_STATUS`` is cleared.
+     - Every counter matches, and ``irq`` is set after the errors with the
+       event bit of ``IRQ_ENABLE`` set and falls when that bit of
+       ``IRQ_STATUS`` is cleared.
    * - ``fill``
      - ``VOQ_LIMIT`` set to 1023 and the upper half of the egress ports
        stalled. IM 0 sends 1,200 cells to them, then all ports add 60% load to
@@ -468,9 +469,13 @@ elaborate.
      - 164 s
 
 Each throughput run simulates about 180,000 cycles of the 64-port top. Run
-alone in the simulator, the CRRD-OG run took 136 seconds, about 1,300 cycles
-per second. The three runs in parallel end within about 6 minutes, inside the
-ten-minute aim of the test target but not beside the rest of the suite.
+alone, the CRRD-OG run took 136 seconds, about 1,300 cycles per second.
+``python3 dv/run_tests.py`` with the 15 top-level rows of the test table
+(the runs above, with the four known failures expected to fail) took 14
+minutes 39 seconds on 8 cores, of which the three throughput runs took 13 to
+13.5 minutes each beside the other runs. Without them the suite ends in about
+5 minutes, so the throughput runs keep the test target above its ten-minute
+aim.
 
 Known issues
 ~~~~~~~~~~~~
@@ -494,10 +499,11 @@ Known issues
        Model-only throughput). The buffers then fill, so these runs also show
        the limit-drop issue above.
    * - Verilator
-     - The testbench builds in Verilator 5.052, but its runs fail the link
-       checks of the fabric checker from the first cells, and the ``reset``
-       run fails the scoreboard on the first admissions, where the simulator
-       passes. The cause has not been found, so no coverage has been measured.
+     - The testbench builds in Verilator 5.052 at ``N = M = K = 4`` in about
+       12 minutes. Its runs fail the link checks of the fabric checker from
+       the first cells and the scoreboard on the first admissions of the
+       ``reset`` test, where the simulator passes. No coverage has been
+       measured.
 
 Worked examples
 ---------------
