@@ -1,0 +1,1231 @@
+module tb_faults
+  import akm_pkg::*;
+  import akm_cell_pkg::*;
+  import akm_scoreboard_pkg::*;
+#(
+    parameter int N = 4,
+    parameter int M = 4,
+    parameter int K = 4,
+    parameter int Scheme = 0
+);
+
+  `include "akm_regs.svh"
+
+  localparam int P = N * K;
+  localparam int ResetSyncStages = 3;
+  localparam int CrcVectors = 16;
+  localparam int SlotsSettle = 16;
+  localparam int SlotsMeasured = 64;
+  localparam int MaskTargetLoad = 800;
+  localparam int LostSlotLimit = 12;
+
+  logic                          clk;
+  logic                          rst_n;
+  longint                        cycle;
+
+  logic   [P-1:0]                s_axis_tvalid;
+  logic   [P-1:0]                s_axis_tready;
+  logic   [P-1:0][BeatWidth-1:0] s_axis_tdata;
+  logic   [P-1:0]                s_axis_tlast;
+  logic   [P-1:0]                m_axis_tvalid;
+  logic   [P-1:0]                m_axis_tready;
+  logic   [P-1:0][BeatWidth-1:0] m_axis_tdata;
+  logic   [P-1:0]                m_axis_tlast;
+  logic   [P-1:0]                m_axis_tuser;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic   [ 15:0]                paddr;
+  logic   [ 31:0]                pwdata;
+  logic   [  3:0]                pstrb;
+  logic   [  2:0]                pprot;
+  logic   [ 31:0]                prdata;
+  logic                          pready;
+  logic                          pslverr;
+  logic                          irq;
+
+  akm_fabric #(
+      .N(N),
+      .M(M),
+      .K(K),
+      .Scheme(Scheme)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // clock, cycle count and the reset the synchronizer releases
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  logic [ResetSyncStages-1:0] reset_pipe;
+  logic                       internal_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_pipe <= '1;
+    else reset_pipe <= {reset_pipe[ResetSyncStages-2:0], 1'b0};
+  end
+
+  assign internal_reset = !rst_n || reset_pipe[ResetSyncStages-1];
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // port models
+  akm_source_control source_control[P];
+  akm_sink_control   sink_control  [P];
+
+  for (genvar p = 0; p < P; p++) begin : g_port
+    akm_axis_source_bfm #(
+        .Port(p)
+    ) u_source (
+        .clk(clk),
+        .rst_n(rst_n),
+        .cycle(cycle),
+        .tvalid(s_axis_tvalid[p]),
+        .tready(s_axis_tready[p]),
+        .tlast(s_axis_tlast[p]),
+        .tdata(s_axis_tdata[p])
+    );
+
+    akm_axis_sink_bfm #(
+        .Port(p)
+    ) u_sink (
+        .clk(clk),
+        .rst_n(rst_n),
+        .cycle(cycle),
+        .tvalid(m_axis_tvalid[p]),
+        .tready(m_axis_tready[p]),
+        .tlast(m_axis_tlast[p]),
+        .tuser(m_axis_tuser[p]),
+        .tdata(m_axis_tdata[p])
+    );
+
+    initial begin
+      source_control[p] = u_source.control;
+      sink_control[p]   = u_sink.control;
+    end
+  end
+
+  akm_apb_bfm u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  // internal names the testbench watches
+  logic        [K-1:0][             N-1:0]               admit_valid;
+  logic        [K-1:0][             N-1:0][VoqWidth-1:0] admit_voq;
+  logic        [K-1:0][             M-1:0]               read_request;
+  logic        [K-1:0][             M-1:0][VoqWidth-1:0] read_queue;
+  logic        [K-1:0][SlotCycleWidth-1:0]               im_slot_cycle;
+  credit_msg_t [P-1:0]                                   credit_message;
+
+  for (genvar i = 0; i < K; i++) begin : g_im_watch
+    assign im_slot_cycle[i] = dut.g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
+    for (genvar h = 0; h < N; h++) begin : g_admit
+      assign admit_valid[i][h] = dut.g_im[i].u_input_module.admit_port[h].valid;
+      assign admit_voq[i][h]   = dut.g_im[i].u_input_module.admit_port[h].voq;
+    end
+    for (genvar r = 0; r < M; r++) begin : g_read
+      assign read_request[i][r] = dut.g_im[i].u_input_module.read_port[r].request;
+      assign read_queue[i][r]   = dut.g_im[i].u_input_module.read_port[r].queue;
+    end
+  end
+
+  for (genvar p = 0; p < P; p++) begin : g_credit_watch
+    assign credit_message[p] = dut.credit_bus[p].message;
+  end
+
+  // time base and fabric activity
+  logic [SlotWidth-1:0] slot_number;
+  longint               slot0_cycle;
+
+  assign slot_number = dut.g_im[0].u_input_module.u_voq_manager.u_slot_timer.slot_number;
+
+  typedef struct {
+    int slot;
+    int im;
+    int link;
+    int om;
+    int port;
+  } dispatch_t;
+
+  typedef struct {
+    int slot;
+    int scope;
+    int index;
+  } resync_t;
+
+  typedef struct {
+    int slot;
+    int code;
+    int location;
+    int detail;
+  } log_entry_t;
+
+  int          mask_slots       [$];
+  int          mask_values      [$];
+  resync_t     resyncs          [$];
+  dispatch_t   dispatches       [$];
+  log_entry_t  log_entries      [$];
+  bit          grant_open       [int];
+  bit          grant_seen       [int];
+  bit          accepted         [int];
+  int          regular_grant_om [int];
+  int          central_cells    [int];
+  int          link_cells       [int];
+  int          lost_tags        [int];
+  int          bad_arrivals;
+  int          frozen_checks;
+  int          frozen_violations;
+
+  function automatic int key_of(int slot, int im, int link);
+    return (slot * MaxModules + im) * MaxModules + link;
+  endfunction
+
+  always @(negedge clk) begin
+    if (internal_reset) begin
+      slot0_cycle = -1;
+    end else begin
+      if (slot0_cycle < 0 && slot_number == 0 && im_slot_cycle[0] == 0) slot0_cycle = cycle;
+      if (dut.control.ctrl.mask_update) begin
+        mask_slots.push_back(int'(slot_number));
+        mask_values.push_back(int'(dut.control.ctrl.mask_value));
+      end
+      if (dut.control.ctrl.resync_update) begin
+        resync_t item;
+        item.slot  = int'(slot_number);
+        item.scope = int'(dut.control.ctrl.resync_scope);
+        item.index = int'(dut.control.ctrl.resync_index);
+        resyncs.push_back(item);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < K; i++) begin : g_sched_watch
+    for (genvar r = 0; r < M; r++) begin : g_link
+      always @(negedge clk) begin
+        if (!internal_reset) begin
+          if (im_slot_cycle[0] == SlotCycleWidth'(GrantCycle) && dut.sched_link[i*M+r].grant.valid)
+          begin
+            grant_seen[key_of(int'(slot_number), i, r)] = 1;
+            grant_open[key_of(int'(slot_number), i, r)] = dut.sched_link[i*M+r].grant.open;
+            if (!dut.sched_link[i*M+r].grant.open) begin
+              regular_grant_om[key_of(int'(slot_number), i, r)] =
+                  int'(dut.sched_link[i*M+r].grant.module_index);
+            end
+          end
+          if (im_slot_cycle[0] == SlotCycleWidth'(AcceptCycle) &&
+              dut.sched_link[i*M+r].accept.valid) begin
+            accepted[key_of(int'(slot_number), i, r)] = 1;
+          end
+          if (dut.im_link[i*M+r].side.valid && dut.im_link[i*M+r].side.first) begin
+            link_cells[key_of((int'(slot_number) * SlotCycles + int'(im_slot_cycle[0]) - r -
+                                   ImToLinkLatency) / SlotCycles, i, r)] = 1;
+          end
+        end
+      end
+    end
+    for (genvar j = 0; j < K; j++) begin : g_notice
+      always @(negedge clk) begin
+        if (!internal_reset && im_slot_cycle[0] == '0) begin
+          for (int r = 0; r < M; r++) begin
+            if (dut.notice[i*K+j].valid[r]) begin
+              dispatch_t item;
+              item.slot = int'(slot_number);
+              item.im   = i;
+              item.link = r;
+              item.om   = j;
+              item.port = j * N + int'(dut.notice[i*K+j].port[r]);
+              dispatches.push_back(item);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < M; r++) begin : g_central_watch
+    for (genvar j = 0; j < K; j++) begin : g_output
+      always @(negedge clk) begin
+        if (!internal_reset && dut.cm_link[r*K+j].side.valid && dut.cm_link[r*K+j].side.first) begin
+          central_cells[int'(slot_number)*MaxModules+r] += 1;
+        end
+      end
+    end
+  end
+
+  function automatic int cells_on_central(int central, int first_slot, int last_slot);
+    int total;
+    total = 0;
+    for (int s = first_slot; s <= last_slot; s++) begin
+      if (central_cells.exists(s * MaxModules + central)) total += central_cells[s*MaxModules+central];
+    end
+    return total;
+  endfunction
+
+  // scoreboard feed; corrupted cells are taken out of the scoreboard's books
+  akm_scoreboard scoreboard;
+  longint        window_start;
+  longint        window_end;
+  longint        window_cells;
+  int            tb_errors;
+
+  initial begin
+    scoreboard = new(N, K);
+    window_start = -1;
+    window_end = -1;
+    window_cells = 0;
+    tb_errors = 0;
+    bad_arrivals = 0;
+    frozen_checks = 0;
+    frozen_violations = 0;
+  end
+
+  function automatic void forget(int tag);
+    akm_cell_record record;
+    int key;
+    if (!scoreboard.records.exists(tag)) return;
+    record = scoreboard.records[tag];
+    key = record.item.ingress_port / N * (MaxPorts * MaxModules) + record.voq;
+    for (int e = 0; e < scoreboard.voq_queue[key].size(); e++) begin
+      if (scoreboard.voq_queue[key][e].tag == tag) begin
+        scoreboard.voq_queue[key].delete(e);
+        break;
+      end
+    end
+    record.state = StateDropped;
+    scoreboard.records.delete(tag);
+  endfunction
+
+  function automatic void mark_lost();
+    foreach (dut.u_fault_bfm.records[e]) begin
+      if (dut.u_fault_bfm.records[e].kind inside {dut.u_fault_bfm.FaultLinkCrc,
+                                                  dut.u_fault_bfm.FaultLinkSource,
+                                                  dut.u_fault_bfm.FaultLinkIdle}) begin
+        lost_tags[dut.u_fault_bfm.records[e].tag] = 1;
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      while (source_control[p].completed.size() > 0) begin
+        akm_cell item;
+        item = source_control[p].completed.pop_front();
+        scoreboard.sent(item);
+      end
+    end
+    if (!internal_reset) begin
+      for (int i = 0; i < K; i++) begin
+        for (int h = 0; h < N; h++) begin
+          if (admit_valid[i][h]) begin
+            scoreboard.admit(i, h, int'(admit_voq[i][h]), cycle, int'(im_slot_cycle[i]));
+          end
+        end
+      end
+    end
+    mark_lost();
+    for (int p = 0; p < P; p++) begin
+      while (sink_control[p].received.size() > 0) begin
+        akm_rx_cell rx;
+        int tag;
+        rx  = sink_control[p].received.pop_front();
+        tag = tag_field(rx.data);
+        if (rx.first_cycle >= window_start && rx.first_cycle < window_end) window_cells++;
+        if (lost_tags.exists(tag) && rx.tuser) begin
+          bad_arrivals++;
+          scoreboard.egress_count[p]++;
+          scoreboard.egress_user_count[p]++;
+          forget(tag);
+        end else begin
+          scoreboard.egress(rx);
+        end
+      end
+    end
+  end
+
+  function automatic void tb_fail(string message);
+    tb_errors++;
+    $error("tb: %s", message);
+  endfunction
+
+  // stimulus
+  int traffic_load;
+  bit traffic_on;
+  int hot_port;
+  int hot_percent;
+
+  initial begin
+    traffic_on = 0;
+    traffic_load = 0;
+    hot_port = -1;
+    hot_percent = 0;
+  end
+
+  task automatic send(int ingress_port, int egress_port, fault_e fault = FaultNone);
+    akm_cell item;
+    item = scoreboard.make_cell(ingress_port, egress_port / N, egress_port % N, fault);
+    scoreboard.queued(item);
+    source_control[ingress_port].pending.push_back(item);
+  endtask
+
+  always @(posedge clk) begin
+    if (traffic_on && cycle % SlotCycles == 0) begin
+      for (int p = 0; p < P; p++) begin
+        if (int'($urandom_range(999)) < traffic_load) begin
+          if (hot_port >= 0 && int'($urandom_range(99)) < hot_percent) send(p, hot_port);
+          else send(p, int'($urandom_range(P - 1)));
+        end
+      end
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_slots(int count);
+    wait_cycles(count * SlotCycles);
+  endtask
+
+  task automatic set_sinks(ready_mode_e mode, int percent);
+    for (int p = 0; p < P; p++) begin
+      sink_control[p].mode = mode;
+      sink_control[p].ready_percent = percent;
+    end
+  endtask
+
+  function automatic bit sources_idle();
+    for (int p = 0; p < P; p++) begin
+      if (source_control[p].pending.size() > 0 || source_control[p].busy) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic int outstanding_kept();
+    int count;
+    count = 0;
+    foreach (scoreboard.voq_queue[q]) begin
+      for (int e = 0; e < scoreboard.voq_queue[q].size(); e++) begin
+        if (!lost_tags.exists(scoreboard.voq_queue[q][e].tag)) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic drain(int timeout_cycles);
+    longint start;
+    traffic_on = 0;
+    start = cycle;
+    forever begin
+      wait_slots(1);
+      if (sources_idle() && outstanding_kept() == 0 && scoreboard.waiting() == 0) break;
+      if (cycle - start > timeout_cycles) begin
+        tb_fail($sformatf(
+                "drain timed out after %0d cycles with %0d cells admitted, %0d waiting",
+                timeout_cycles,
+                outstanding_kept(),
+                scoreboard.waiting()
+                ));
+        break;
+      end
+    end
+    wait_slots(8);
+  endtask
+
+  // registers
+  task automatic reg_write(int unsigned address, logic [31:0] data);
+    u_apb.write(16'(address), data);
+  endtask
+
+  task automatic reg_read(int unsigned address, output logic [31:0] data);
+    u_apb.read(16'(address), data);
+  endtask
+
+  task automatic ind_read(int unsigned address, output logic [31:0] data);
+    u_apb.write(16'(AKM_IND_ADDR), 32'(address));
+    u_apb.read(16'(AKM_IND_DATA), data);
+  endtask
+
+  task automatic ind_write(int unsigned address, logic [31:0] data);
+    u_apb.write(16'(AKM_IND_ADDR), 32'(address));
+    u_apb.write(16'(AKM_IND_DATA), data);
+  endtask
+
+  function automatic int unsigned fault_address(int block, int item);
+    return (AKM_SPACE_FAULT << AKM_IND_SPACE_SHIFT) | (block << AKM_IND_MODULE_SHIFT) | item;
+  endfunction
+
+  function automatic int unsigned link_address(int central, int om, int kind);
+    return (AKM_SPACE_LINK << AKM_IND_SPACE_SHIFT) | (central << AKM_IND_MODULE_SHIFT) |
+        (om << AKM_IND_LINK_OM_SHIFT) | kind;
+  endfunction
+
+  task automatic fault_counter(int item, output int value);
+    logic [31:0] data;
+    ind_read(fault_address(AKM_FAULT_COUNTERS, item), data);
+    value = int'(data);
+  endtask
+
+  task automatic mask_count(int central, output int value);
+    logic [31:0] data;
+    ind_read(fault_address(AKM_FAULT_MASK_COUNTS, central), data);
+    value = int'(data);
+  endtask
+
+  // move every logged entry into the testbench and release it
+  task automatic collect_log();
+    logic [31:0] count;
+    logic [31:0] word0;
+    logic [31:0] word1;
+    logic [31:0] overflow;
+    ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_COUNT), count);
+    for (int e = 0; e < int'(count); e++) begin
+      log_entry_t entry;
+      ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_ENTRY_BASE + 2 * e), word0);
+      ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_ENTRY_BASE + 2 * e + 1), word1);
+      entry.slot = int'((word0 & AKM_LOG_SLOT_MASK) >> AKM_LOG_SLOT_SHIFT);
+      entry.code = int'((word0 & AKM_LOG_CODE_MASK) >> AKM_LOG_CODE_SHIFT);
+      entry.location = int'((word0 & AKM_LOG_LOCATION_MASK) >> AKM_LOG_LOCATION_SHIFT);
+      entry.detail = int'((word1 & AKM_LOG_DETAIL_MASK) >> AKM_LOG_DETAIL_SHIFT);
+      log_entries.push_back(entry);
+    end
+    if (count != 0) ind_write(fault_address(AKM_FAULT_LOG, AKM_LOG_POP), count);
+    ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_OVERFLOW), overflow);
+    if (overflow != 0) tb_fail($sformatf("error log overflowed %0d times", overflow));
+  endtask
+
+  function automatic int logged(int code, int location = -1);
+    int total;
+    total = 0;
+    foreach (log_entries[e]) begin
+      if (log_entries[e].code == code && (location < 0 || log_entries[e].location == location))
+        total++;
+    end
+    return total;
+  endfunction
+
+  function automatic int logged_lost_cells(int location = -1);
+    int total;
+    total = 0;
+    foreach (log_entries[e]) begin
+      if (log_entries[e].code == AKM_EV_LINK_LOST &&
+          (location < 0 || log_entries[e].location == location)) begin
+        total += $countones(log_entries[e].detail[7:0]);
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic expect_value(string what, int seen, int expected);
+    $display("tb: %s %0d, expected %0d", what, seen, expected);
+    if (seen != expected) tb_fail($sformatf("%s %0d, expected %0d", what, seen, expected));
+  endtask
+
+  task automatic expect_at_least(string what, int seen, int least);
+    $display("tb: %s %0d, expected at least %0d", what, seen, least);
+    if (seen < least) tb_fail($sformatf("%s %0d, expected at least %0d", what, seen, least));
+  endtask
+
+  // cells of every fault that destroys a cell, each logged at its link
+  task automatic check_lost_logged(int central);
+    int injected;
+    int crc_logged;
+    int side_logged;
+    int lost_logged;
+    crc_logged  = 0;
+    side_logged = 0;
+    lost_logged = 0;
+    for (int j = 0; j < K; j++) begin
+      crc_logged  += logged(AKM_EV_LINK_CRC, central * 8 + j);
+      side_logged += logged(AKM_EV_LINK_SIDEBAND, central * 8 + j);
+      lost_logged += logged_lost_cells(central * 8 + j);
+    end
+    expect_value("cells with a link crc fault logged as EvLinkCrc", crc_logged,
+                 dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkCrc));
+    expect_value("cells with a sideband fault logged as EvLinkSideband", side_logged,
+                 dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkSource));
+    expect_value("cells of a held link logged as EvLinkLost", lost_logged,
+                 dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkIdle));
+  endtask
+
+  task automatic finish(int timeout_cycles);
+    int bad_discarded;
+    logic [31:0] value;
+    int corrupted;
+    drain(timeout_cycles);
+    foreach (lost_tags[tag]) forget(tag);
+    scoreboard.final_check();
+    bad_discarded = 0;
+    for (int p = 0; p < P; p++) begin
+      ind_read((AKM_SPACE_EGRESS << AKM_IND_SPACE_SHIFT) | (p << AKM_IND_PORT_SHIFT) |
+                   AKM_EGRESS_BAD_DISCARDED, value);
+      bad_discarded += int'(value);
+    end
+    corrupted = dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkCrc) +
+        dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkSource);
+    expect_value("bad cells discarded or sent with tuser", bad_discarded + bad_arrivals, corrupted);
+  endtask
+
+  // first slot at which the n-th mask broadcast takes effect
+  function automatic int mask_boundary(int index);
+    return mask_slots[index] + 2;
+  endfunction
+
+  task automatic wait_mask(int value, int timeout_slots);
+    logic [31:0] effective;
+    int waited;
+    waited = 0;
+    do begin
+      wait_slots(1);
+      waited++;
+      reg_read(AKM_CM_MASK_EFFECTIVE, effective);
+    end while (int'(effective) != value && waited < timeout_slots);
+    if (int'(effective) != value) begin
+      tb_fail($sformatf("CM_MASK_EFFECTIVE %02h after %0d slots, expected %02h", effective,
+                        timeout_slots, value));
+    end
+  endtask
+
+  // frozen ports send nothing from S+2 to S+4, and in S+1 only regular grants of matching S-1
+  task automatic check_frozen();
+    foreach (resyncs[e]) begin
+      int first;
+      first = resyncs[e].slot + 2;
+      foreach (dispatches[d]) begin
+        bit covered;
+        int slot;
+        slot = dispatches[d].slot;
+        if (slot < first + 1 || slot > first + 4) continue;
+        case (resyncs[e].scope)
+          AKM_RESYNC_SCOPE_PORT: covered = dispatches[d].port == resyncs[e].index;
+          AKM_RESYNC_SCOPE_OM: covered = dispatches[d].om == resyncs[e].index;
+          default: covered = 1;
+        endcase
+        if (!covered) continue;
+        frozen_checks++;
+        if (slot == first + 1) begin
+          if (grant_open.exists(key_of(slot - 1, dispatches[d].im, dispatches[d].link)) &&
+              grant_open[key_of(slot - 1, dispatches[d].im, dispatches[d].link)]) begin
+            frozen_violations++;
+            tb_fail($sformatf(
+                    "IM %0d link %0d took an open grant for frozen port %0d in data slot %0d",
+                    dispatches[d].im,
+                    dispatches[d].link,
+                    dispatches[d].port,
+                    slot
+                    ));
+          end
+        end else begin
+          frozen_violations++;
+          tb_fail($sformatf(
+                  "IM %0d link %0d dispatched to frozen port %0d in data slot %0d, resync at %0d",
+                  dispatches[d].im,
+                  dispatches[d].link,
+                  dispatches[d].port,
+                  slot,
+                  first
+                  ));
+        end
+      end
+    end
+    $display("tb: %0d resyncs, %0d dispatches in their frozen slots checked", resyncs.size(),
+             frozen_checks);
+  endtask
+
+  function automatic int delivered_to(int port);
+    return int'(sink_control[port].cells);
+  endfunction
+
+  // tests
+  task automatic test_grant_last_cell();
+    int count_before;
+    int grant_errors;
+    int accept_mismatches;
+    int count;
+    int location;
+    dut.u_fault_bfm.corrupt_grants({M{1'b1}}, 1);
+    send(1, N + 1);
+    wait_slots(40);
+    expect_value("grant faults injected", dut.u_fault_bfm.count(dut.u_fault_bfm.FaultGrant), 1);
+    expect_value("cells delivered", int'(scoreboard.delivered), 1);
+    finish(4000);
+    fault_counter(AKM_FAULT_GRANT_PARITY, grant_errors);
+    expect_value("grant parity errors counted", grant_errors, 1);
+    fault_counter(AKM_FAULT_ACCEPT_MISMATCH, accept_mismatches);
+    expect_value("regular grants without an accept", accept_mismatches, 1);
+    collect_log();
+    location = dut.u_fault_bfm.records[0].target;
+    expect_value("EvGrantParity entries at IM 0 link", logged(AKM_EV_GRANT_PARITY, location), 1);
+    foreach (log_entries[e]) begin
+      if (log_entries[e].code == AKM_EV_GRANT_PARITY) begin
+        expect_value("EvGrantParity slot stamp", log_entries[e].slot,
+                     dut.u_fault_bfm.records[0].slot);
+      end
+    end
+    mask_count(location % M, count);
+    expect_value("masking count of the CM", count, 2);
+    expect_value("lost cells logged", logged(AKM_EV_LINK_LOST), 0);
+  endtask
+
+  task automatic test_mask_in_flight();
+    logic [31:0] value;
+    int central;
+    set_sinks(ReadyRandom, 95);
+    traffic_load = 600;
+    traffic_on = 1;
+    wait_slots(60);
+    for (int round = 0; round < 4; round++) begin
+      int written;
+      central = (round + 1) % M;
+      wait_cycles(int'($urandom_range(SlotCycles - 1)));
+      written = int'(slot_number);
+      reg_write(AKM_CM_MASK, 32'(1 << central));
+      reg_read(AKM_CM_MASK_EFFECTIVE, value);
+      expect_value("CM_MASK_EFFECTIVE after the mask write", int'(value), 1 << central);
+      wait_slots(60);
+      expect_value($sformatf("cells through masked CM %0d from slot %0d", central, written + 5),
+                   cells_on_central(central, written + 5, int'(slot_number)), 0);
+      reg_write(AKM_CM_MASK, 32'h0);
+      written = int'(slot_number);
+      wait_slots(60);
+      expect_at_least($sformatf("cells through CM %0d after the unmask", central),
+                      cells_on_central(central, written + 5, int'(slot_number)), 1);
+    end
+    finish(40000);
+    collect_log();
+    expect_value("lost cells logged", logged(AKM_EV_LINK_LOST), 0);
+    for (int r = 0; r < M; r++) begin
+      for (int j = 0; j < K; j++) begin
+        ind_read(link_address(r, j, AKM_LINK_LOST), value);
+        if (value != 0) tb_fail($sformatf("LC(%0d,%0d) counted %0d lost cells", r, j, value));
+      end
+    end
+  endtask
+
+  // throughput of the measured window after the mask boundary
+  task automatic measure_after_mask(string label, int boundary, output real figure);
+    longint first_cycle;
+    first_cycle = slot0_cycle + longint'(boundary + SlotsSettle) * SlotCycles;
+    window_start = first_cycle;
+    window_end = first_cycle + longint'(SlotsMeasured) * SlotCycles;
+    window_cells = 0;
+    while (cycle < window_end + 4 * SlotCycles) wait_cycles(SlotCycles);
+    figure = real'(window_cells) / (real'(P) * SlotsMeasured);
+    $display({"tb: %s: boundary slot %0d, window slots %0d to %0d, %0d cells, ",
+              "throughput %0.4f of slot capacity, offered %0.2f, target %0.4f"}, label, boundary,
+             boundary + SlotsSettle, boundary + SlotsSettle + SlotsMeasured - 1, window_cells,
+             figure, MaskTargetLoad / 1000.0, 7.0 / 8.0);
+    if (figure < 7.0 / 8.0) begin
+      tb_fail($sformatf("%s: throughput %0.4f below 7/8 of slot capacity", label, figure));
+    end
+  endtask
+
+  task automatic test_mask_target();
+    real figure_software;
+    real figure_auto;
+    int central;
+    int masks_before;
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyAlways, 100);
+    central = M - 1;
+    traffic_load = MaskTargetLoad;
+    traffic_on = 1;
+    wait_slots(200);
+    masks_before = mask_slots.size();
+    reg_write(AKM_CM_MASK, 32'(1 << central));
+    wait_mask(1 << central, 8);
+    if (mask_slots.size() == masks_before) begin
+      tb_fail("no mask broadcast after the software mask");
+    end else begin
+      measure_after_mask("software mask", mask_boundary(masks_before), figure_software);
+    end
+    collect_log();
+    reg_write(AKM_CM_MASK, 32'h0);
+    wait_mask(0, 8);
+    wait_slots(100);
+    reg_write(AKM_LINK_THRESHOLD, 32'd8);
+    masks_before = mask_slots.size();
+    dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (central * K), -1);
+    for (int s = 0; s < 200 && mask_slots.size() == masks_before; s++) begin
+      wait_slots(1);
+      if (s % 4 == 3) collect_log();
+    end
+    dut.u_fault_bfm.disarm();
+    if (mask_slots.size() == masks_before) begin
+      tb_fail("no automatic mask after link errors");
+    end else begin
+      measure_after_mask("automatic mask", mask_boundary(masks_before), figure_auto);
+    end
+    collect_log();
+    traffic_on = 0;
+    finish(100000);
+    collect_log();
+    check_lost_logged(central);
+    expect_value("EvCmMaskAuto entries", logged(AKM_EV_CM_MASK_AUTO, central), 1);
+    $display("tb: mask target figures: software %0.4f, automatic %0.4f, target %0.4f",
+             figure_software, figure_auto, 7.0 / 8.0);
+  endtask
+
+  // open grants for an OM whose only cell of the IM took a regular grant in the same slot
+  task automatic test_og_emptied();
+    int covered;
+    covered = 0;
+    set_sinks(ReadyAlways, 100);
+    if (Scheme != 2) tb_fail("og_emptied needs the CRRD-OG build");
+    for (int round = 0; round < 120; round++) begin
+      int first_slot;
+      first_slot = int'(slot_number);
+      send(0, N + int'($urandom_range(N - 1)));
+      for (int h = 1; h < N; h++) send(h, int'($urandom_range(N - 1)));
+      for (int p = N; p < P; p++) send(p, int'($urandom_range(N - 1)));
+      wait_slots(30);
+      for (int s = first_slot; s < int'(slot_number); s++) begin
+        for (int r = 0; r < M; r++) begin
+          int open_key;
+          open_key = key_of(s, 0, r);
+          if (!grant_open.exists(open_key) || !grant_open[open_key]) continue;
+          for (int other = 0; other < M; other++) begin
+            int other_key;
+            other_key = key_of(s, 0, other);
+            if (other == r || !regular_grant_om.exists(other_key)) continue;
+            if (regular_grant_om[other_key] != 1) continue;
+            if (!link_cells.exists(key_of(s + 1, 0, other))) continue;
+            covered++;
+            if (link_cells.exists(key_of(s + 1, 0, r))) begin
+              foreach (dispatches[d]) begin
+                if (dispatches[d].slot == s + 1 && dispatches[d].im == 0 &&
+                    dispatches[d].link == r && dispatches[d].om == 1) begin
+                  tb_fail($sformatf(
+                          "open grant for OM 1 on link %0d in slot %0d moved a cell of an empty group",
+                          r,
+                          s
+                          ));
+                end
+              end
+            end
+            if (accepted.exists(open_key) && link_cells.exists(key_of(s + 1, 0, r)) == 0) begin
+              tb_fail($sformatf("IM 0 accepted an open grant on link %0d in slot %0d and sent nothing",
+                                r, s));
+            end
+          end
+        end
+      end
+    end
+    $display("tb: %0d open grants met a group emptied by a regular grant of the same slot",
+             covered);
+    if (covered == 0) tb_fail("no open grant met an emptied group");
+    finish(20000);
+  endtask
+
+  task automatic test_resync_race();
+    int port;
+    int resumed;
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyRandom, 90);
+    hot_port = int'($urandom_range(P - 1));
+    hot_percent = 20;
+    traffic_load = 700;
+    traffic_on = 1;
+    wait_slots(60);
+    for (int round = 0; round < 12; round++) begin
+      int count_before;
+      port = round % 3 == 2 ? -1 : (round % 2 ? hot_port : int'($urandom_range(P - 1)));
+      wait_cycles(int'($urandom_range(SlotCycles - 1)));
+      count_before = delivered_to(port < 0 ? hot_port : port);
+      if (port < 0) reg_write(AKM_RESYNC_CTRL, AKM_RESYNC_SCOPE_ALL << AKM_RESYNC_SCOPE_SHIFT);
+      else reg_write(AKM_RESYNC_CTRL, 32'(port));
+      wait_slots(40);
+      resumed = delivered_to(port < 0 ? hot_port : port) - count_before;
+      expect_at_least($sformatf("cells to port %0d within 40 slots of the resync", port < 0 ?
+                                    hot_port : port), resumed, 1);
+    end
+    hot_port = -1;
+    finish(100000);
+    check_frozen();
+    collect_log();
+    expect_at_least("resync broadcasts", resyncs.size(), 12);
+  endtask
+
+  task automatic test_resync_parity();
+    int port;
+    int counted;
+    int count_before;
+    int restarts;
+    set_sinks(ReadyAlways, 100);
+    port = N + 2;
+    traffic_load = 500;
+    hot_port = port;
+    hot_percent = 25;
+    traffic_on = 1;
+    wait_slots(40);
+    dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1);
+    wait_slots(40);
+    fault_counter(AKM_FAULT_CREDIT_PARITY, counted);
+    expect_value("credit parity errors after a bad credit", counted, 1);
+    expect_at_least("resyncs of the port after the bad credit", resyncs.size(), 1);
+    count_before = delivered_to(port);
+    wait_slots(40);
+    expect_at_least("cells to the port after the resync", delivered_to(port) - count_before, 1);
+    restarts = resyncs.size();
+    dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1, dut.u_fault_bfm.CreditReplyEpoch);
+    reg_write(AKM_RESYNC_CTRL, 32'(port));
+    wait_slots(60);
+    collect_log();
+    expect_value("replies corrupted to another epoch",
+                 dut.u_fault_bfm.count(dut.u_fault_bfm.FaultCredit), 2);
+    expect_at_least("EvResyncTimeout entries", logged(AKM_EV_RESYNC_TIMEOUT), 1);
+    expect_at_least("resyncs after the timeout restart", resyncs.size() - restarts, 2);
+    count_before = delivered_to(port);
+    wait_slots(40);
+    expect_at_least("cells to the port after the timeout restart", delivered_to(port) - count_before, 1);
+    restarts = resyncs.size();
+    dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1, dut.u_fault_bfm.CreditReplyParity);
+    reg_write(AKM_RESYNC_CTRL, 32'(port));
+    wait_slots(60);
+    fault_counter(AKM_FAULT_CREDIT_PARITY, counted);
+    expect_value("credit parity errors after a bad reply", counted, 2);
+    expect_at_least("resyncs after the bad reply", resyncs.size() - restarts, 2);
+    count_before = delivered_to(port);
+    wait_slots(40);
+    expect_at_least("cells to the port after the bad reply", delivered_to(port) - count_before, 1);
+    hot_port = -1;
+    finish(100000);
+    collect_log();
+    expect_at_least("EvCreditParity entries at the port", logged(AKM_EV_CREDIT_PARITY, port), 2);
+    check_frozen();
+  endtask
+
+  task automatic test_r3_og_frozen();
+    int port;
+    int open_taken;
+    scoreboard.allow_limit_drops = 1;
+    if (Scheme != 2) tb_fail("r3_og_frozen needs the CRRD-OG build");
+    set_sinks(ReadyRandom, 95);
+    port = 1;
+    hot_port = port;
+    hot_percent = 30;
+    traffic_load = 800;
+    traffic_on = 1;
+    wait_slots(60);
+    for (int round = 0; round < 16; round++) begin
+      wait_cycles(int'($urandom_range(SlotCycles - 1)));
+      if (round % 4 == 3) reg_write(AKM_RESYNC_CTRL, AKM_RESYNC_SCOPE_ALL << AKM_RESYNC_SCOPE_SHIFT);
+      else reg_write(AKM_RESYNC_CTRL, 32'(port));
+      wait_slots(int'($urandom_range(4, 20)));
+    end
+    hot_port = -1;
+    finish(200000);
+    check_frozen();
+    open_taken = 0;
+    foreach (dispatches[d]) begin
+      if (dispatches[d].port == port && grant_open.exists(
+              key_of(dispatches[d].slot - 1, dispatches[d].im, dispatches[d].link)
+          ) && grant_open[key_of(dispatches[d].slot-1, dispatches[d].im, dispatches[d].link)]) begin
+        open_taken++;
+      end
+    end
+    expect_at_least("cells to the resynchronized port moved by open grants", open_taken, 1);
+    collect_log();
+  endtask
+
+  task automatic test_r4_two_cms();
+    logic [31:0] value;
+    int count;
+        set_sinks(ReadyAlways, 100);
+    reg_write(AKM_IRQ_ENABLE, AKM_IRQ_THRESHOLD_MASK);
+    for (int c = 0; c < 40; c++) begin
+      for (int p = 0; p < P; p++) begin
+        send(p, int'($urandom_range(P - 1)), (p == 3 && c % 2 == 0) ? FaultCrc : FaultNone);
+      end
+      wait_slots(2);
+    end
+    wait_slots(40);
+    for (int r = 0; r < M; r++) begin
+      mask_count(r, count);
+      expect_value($sformatf("masking count of CM %0d after bad ingress cells", r), count, 0);
+    end
+    ind_read((AKM_SPACE_INGRESS << AKM_IND_SPACE_SHIFT) | (3 << AKM_IND_PORT_SHIFT) |
+                 AKM_INGRESS_CRC_DROPS, value);
+    expect_value("crc drops at ingress port 3", int'(value), 20);
+    reg_write(AKM_LINK_THRESHOLD, 32'd4);
+    traffic_load = 500;
+    traffic_on = 1;
+    dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (1 * K), 4);
+    wait_slots(60);
+    collect_log();
+    reg_read(AKM_CM_MASK_AUTO, value);
+    expect_value("CM_MASK_AUTO after errors on CM 1", int'(value), 1 << 1);
+    dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (2 * K), 4);
+    wait_slots(60);
+    collect_log();
+    reg_read(AKM_CM_MASK_AUTO, value);
+    expect_value("CM_MASK_AUTO after errors on CM 2", int'(value), 1 << 1);
+    reg_read(AKM_CM_MASK_EFFECTIVE, value);
+    expect_value("CM_MASK_EFFECTIVE", int'(value), 1 << 1);
+    expect_value("EvCmMaskAuto for CM 1", logged(AKM_EV_CM_MASK_AUTO, 1), 1);
+    expect_value("EvCmThreshold for CM 2", logged(AKM_EV_CM_THRESHOLD, 2), 1);
+    expect_value("EvCmMaskAuto for CM 2", logged(AKM_EV_CM_MASK_AUTO, 2), 0);
+    reg_read(AKM_IRQ_STATUS, value);
+    if ((value & AKM_IRQ_THRESHOLD_MASK) == 0) tb_fail("IRQ_STATUS.THRESHOLD clear");
+    wait_cycles(2);
+    if (irq !== 1'b1) tb_fail("irq low after a threshold crossing with its enable set");
+    finish(60000);
+    collect_log();
+    check_lost_logged(1);
+    check_lost_logged(2);
+  endtask
+
+  task automatic test_r5_sideband();
+    logic [31:0] value;
+    int central;
+    central = 2;
+    set_sinks(ReadyAlways, 100);
+    reg_write(AKM_LINK_THRESHOLD, 32'd4);
+    traffic_load = 500;
+    traffic_on = 1;
+    wait_slots(30);
+    dut.u_fault_bfm.corrupt_link_source({K{1'b1}} << (central * K), 4);
+    wait_slots(80);
+    collect_log();
+    reg_read(AKM_CM_MASK_AUTO, value);
+    expect_value("CM_MASK_AUTO after sideband faults", int'(value), 1 << central);
+    finish(60000);
+    collect_log();
+    check_lost_logged(central);
+  endtask
+
+  task automatic test_r5_idle();
+    logic [31:0] value;
+    int central;
+    int om;
+    int first_slot;
+    central = 1;
+    om = 2;
+    set_sinks(ReadyAlways, 100);
+    reg_write(AKM_LINK_THRESHOLD, 32'd3);
+    traffic_load = 600;
+    hot_port = om * N;
+    hot_percent = 40;
+    traffic_on = 1;
+    wait_slots(40);
+    first_slot = int'(slot_number) + 2;
+    dut.u_fault_bfm.hold_idle(central * K + om, first_slot, first_slot + 7);
+    wait_slots(40);
+    collect_log();
+    reg_read(AKM_CM_MASK_AUTO, value);
+    expect_value("CM_MASK_AUTO after the held output", int'(value), 1 << central);
+    expect_at_least("cells lost on the held output",
+                    dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkIdle), 3);
+    hot_port = -1;
+    wait_slots(40);
+    finish(60000);
+    collect_log();
+    check_lost_logged(central);
+  endtask
+
+  task automatic test_c1_bad_grants();
+    logic [31:0] value;
+    int masks_before;
+    int after_mask;
+    int link_zero;
+    set_sinks(ReadyAlways, 100);
+    dut.u_fault_bfm.corrupt_grants(links_of_central_zero(), -1);
+    traffic_load = 200;
+    traffic_on = 1;
+    for (int s = 0; s < 400; s++) begin
+      if (s % 2 == 0) send(0, N + 1);
+      wait_slots(1);
+      if (s % 8 == 7) collect_log();
+      if (mask_slots.size() > 0 && int'(slot_number) > mask_boundary(0) + 4) break;
+    end
+    dut.u_fault_bfm.disarm();
+    reg_read(AKM_CM_MASK_AUTO, value);
+    expect_value("CM_MASK_AUTO after bad grants from CM 0", int'(value), 1);
+    after_mask = 0;
+    link_zero = 0;
+    for (int s = 0; s < 60; s++) begin
+      send(0, N + 1);
+      wait_slots(1);
+    end
+    foreach (dispatches[d]) begin
+      if (mask_slots.size() == 0 || dispatches[d].slot <= mask_boundary(0)) continue;
+      if (dispatches[d].im == 0 && dispatches[d].port == N + 1) begin
+        after_mask++;
+        if (dispatches[d].link == 0) link_zero++;
+      end
+    end
+    expect_at_least("cells of VOQ(0,1,1) moved after the mask", after_mask, 30);
+    expect_value("cells of VOQ(0,1,1) moved on link 0 after the mask", link_zero, 0);
+    finish(60000);
+    collect_log();
+    expect_value("EvCmMaskAuto for CM 0", logged(AKM_EV_CM_MASK_AUTO, 0), 1);
+  endtask
+
+  function automatic logic [K*M-1:0] links_of_central_zero();
+    logic [K*M-1:0] links;
+    links = '0;
+    for (int i = 0; i < K; i++) links[i*M] = 1'b1;
+    return links;
+  endfunction
+
+  task automatic test_c2_unexpected();
+    logic [31:0] value;
+    int central;
+    int source_om;
+    int target_om;
+    int resync_before;
+    bit om_resync;
+    central = 0;
+    source_om = 1;
+    target_om = 3;
+    set_sinks(ReadyAlways, 100);
+    resync_before = resyncs.size();
+    dut.u_fault_bfm.copy_cells(central * K + source_om, central * K + target_om, 1);
+    for (int c = 0; c < 40 && dut.u_fault_bfm.copy_budget != 0; c++) begin
+      send(c % P, source_om * N + c % N);
+      wait_slots(6);
+    end
+    expect_value("cells copied", dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkCopy), 1);
+    wait_slots(30);
+    om_resync = 0;
+    for (int e = resync_before; e < resyncs.size(); e++) begin
+      if (resyncs[e].scope == AKM_RESYNC_SCOPE_OM && resyncs[e].index == target_om) om_resync = 1;
+    end
+    if (!om_resync) tb_fail($sformatf("no resync of the ports of OM %0d", target_om));
+    ind_read(link_address(central, target_om, AKM_LINK_UNEXPECTED), value);
+    expect_value("unexpected cells counted at the target link", int'(value), 1);
+    for (int c = 0; c < 20; c++) begin
+      send(c % P, target_om * N + c % N);
+      wait_slots(2);
+    end
+    finish(20000);
+    collect_log();
+    expect_value("EvLinkUnexpected at the target link",
+                 logged(AKM_EV_LINK_UNEXPECTED, central * 8 + target_om), 1);
+    for (int h = 0; h < N; h++) begin
+      expect_at_least($sformatf("cells delivered to port %0d", target_om * N + h),
+                      delivered_to(target_om * N + h), 1);
+    end
+  endtask
+
+  task automatic test_sram_sbe();
+    logic [31:0] value;
+    set_sinks(ReadyRandom, 70);
+    traffic_load = 700;
+    traffic_on = 1;
+    wait_slots(40);
+    for (int round = 0; round < 20; round++) begin
+      for (int row = 0; row < 256; row++) begin
+        dut.u_fault_bfm.flip_im_bit(0, 2 * (round % CellBeats), row, (row * 7 + round) % 256);
+      end
+      wait_slots(4);
+    end
+    finish(40000);
+    ind_read((AKM_SPACE_IM_BUFFER << AKM_IND_SPACE_SHIFT) | (0 << AKM_IND_MODULE_SHIFT) |
+                 AKM_BUFFER_SBE, value);
+    expect_at_least("corrected single-bit errors in IM 0", int'(value), 1);
+    ind_read((AKM_SPACE_IM_BUFFER << AKM_IND_SPACE_SHIFT) | (0 << AKM_IND_MODULE_SHIFT) |
+                 AKM_BUFFER_DBE, value);
+    expect_value("uncorrectable words in IM 0", int'(value), 0);
+  endtask
+
+  task automatic check_crc_vectors();
+    logic  [31:0] words [CrcVectors * CellBytes / 4];
+    cell_t        data;
+    $readmemh("dv/tests/cases/crc_vectors.hex", words);
+    for (int v = 0; v < CrcVectors; v++) begin
+      if ($isunknown(words[v*64])) begin
+        tb_fail("crc reference cells missing");
+        return;
+      end
+      for (int w = 0; w < CellBytes / 4; w++) data[32*w+:32] = words[v*64+w];
+      if (cell_crc(data) !== stored_crc(data)) tb_fail($sformatf("crc of reference cell %0d", v));
+    end
+  endtask
+
+  string  test_name;
+  longint max_cycles;
+
+  initial begin
+    int errors;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "grant_last_cell";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1_000_000;
+    rst_n = 1'b0;
+    check_crc_vectors();
+    wait_cycles(8);
+    rst_n = 1'b1;
+    wait_cycles(ResetSyncStages + 2);
+    $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
+    case (test_name)
+      "grant_last_cell": test_grant_last_cell();
+      "mask_in_flight":  test_mask_in_flight();
+      "mask_target":     test_mask_target();
+      "og_emptied":      test_og_emptied();
+      "resync_race":     test_resync_race();
+      "resync_parity":   test_resync_parity();
+      "r3_og_frozen":    test_r3_og_frozen();
+      "r4_two_cms":      test_r4_two_cms();
+      "r5_sideband":     test_r5_sideband();
+      "r5_idle":         test_r5_idle();
+      "c1_bad_grants":   test_c1_bad_grants();
+      "c2_unexpected":   test_c2_unexpected();
+      "sram_sbe":        test_sram_sbe();
+      default:           tb_fail($sformatf("unknown test %s", test_name));
+    endcase
+    errors = tb_errors + scoreboard.errors + u_apb.errors + dut.u_fabric_checker.errors;
+    $display("tb: %0d cycles simulated, %0d faults injected", cycle,
+             dut.u_fault_bfm.records.size());
+    if (errors == 0) begin
+      $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
+    end else begin
+      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, %0d errors", test_name, N, M, K,
+               Scheme, errors);
+    end
+    $finish;
+  end
+
+  // hung test
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      $error("tb: watchdog at %0d cycles", max_cycles);
+      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, cycle watchdog", test_name, N, M, K,
+               Scheme);
+      $finish;
+    end
+  end
+
+endmodule
