@@ -62,6 +62,12 @@ model-%:
 mutants: tools
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --work $(BUILD_DIR)/mutants
 
+# synth: 64-port build of each scheme
+include tools/synth.mk
+
+synth: tools $(addprefix synth-,$(BUILDS))
+	@$(MAKE) --no-print-directory synth-summary
+
 # coverage: the ci rows in Verilator with line and branch coverage of rtl/
 coverage:
 	@command -v verilator_coverage >/dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
