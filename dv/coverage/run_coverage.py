@@ -111,11 +111,11 @@ def percent(hit, total):
 
 
 def report(lines, branches, rtl_files):
-    print(f"{'file':48} {'lines':>16} {'branches':>16}")
+    print(f"{'file':48} {'lines':>18} {'branches':>18}")
     totals = [0, 0, 0, 0]
     for name in rtl_files:
         if name not in lines and name not in branches:
-            print(f"{name:48} {'no data':>16} {'no data':>16}")
+            print(f"{name:48} {'no data':>18} {'no data':>18}")
             continue
         counts = [sum(1 for hits in lines[name].values() if hits), len(lines[name]),
                   sum(1 for hits in branches[name].values() if hits), len(branches[name])]
