@@ -822,3 +822,154 @@ The testbench does not cover a ``grant_ok`` at the edge of a taken write,
 which the bound checker treats as an error of the VOQ manager, ``grant_ok``
 for a VOQ that was not matched in the previous slot, or a slot sample that
 is not zero while the matcher is drained.
+
+Coverage
+--------
+
+``make coverage`` builds every row of ``dv/tests.txt`` in group ``ci`` in
+Verilator 5.052 with ``--binary --timing --assert --coverage-line
+--coverage-user``, runs the rows in parallel, merges their data with
+``verilator_coverage`` and reports line and branch coverage of each file
+under ``rtl/`` and in total, against the target of 90% for each. Each
+distinct file list, top and parameter set is built once, and the C++ is
+compiled without optimization because the runs are short. A row that fails
+in Verilator is reported as a failure and fails the target, as does a total
+below 90%. Files under ``rtl/`` that no ``ci`` row builds are listed with no
+data. Testbench code under ``dv/`` is not counted. The run writes annotated
+sources to ``build/coverage/annotated``.
+
+The options of the test table map to Verilator as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table option
+     - Verilator
+   * - ``--param N=V``
+     - ``-GN=V`` at build time
+   * - ``--plusarg W``
+     - ``+W`` at run time
+   * - ``--seed S``
+     - ``+verilator+seed+S``
+   * - ``--random-init M``
+     - ``+verilator+rand+reset+2`` with the seed, on a model built with
+       ``--x-assign unique --x-initial unique``, so every register of the
+       model starts random, not only those of ``M``
+
+Exclusions would go in ``dv/coverage/exclusions.txt``, one
+``FILE:FIRST[-LAST] | reason`` per line. There are none.
+
+A complete run of ``make coverage`` has not yet finished on this machine.
+Under the load of other jobs its builds had not completed after 30
+minutes, so no total is recorded here. The rows of the cell buffer
+testbench at the default and ``N = 3`` sizes (24 of its 35 rows),
+built with the same options and merged, all passed and gave the figures
+below. The OM rows and the rows of the other testbenches are not in them.
+
+.. list-table:: Cell buffer rows at the default and N = 3 sizes
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+   * - ``akm_cell_buffer.sv``
+     - 144 of 144 (100%)
+     - 179 of 179 (100%)
+   * - ``akm_cell_buffer_free_list.sv``
+     - 14 of 14 (100%)
+     - 14 of 14 (100%)
+   * - ``akm_cell_buffer_lists.sv``
+     - 28 of 28 (100%)
+     - 35 of 35 (100%)
+   * - ``akm_cell_buffer_monitor.sv``
+     - 115 of 132 (87.1%)
+     - 126 of 144 (87.5%)
+   * - ``akm_cell_buffer_read_stage.sv``
+     - 28 of 28 (100%)
+     - 14 of 14 (100%)
+   * - ``akm_secded_dec.sv``
+     - 11 of 11 (100%)
+     - 3 of 3 (100%)
+   * - ``akm_secded_enc.sv``
+     - 4 of 4 (100%)
+     - 1 of 1 (100%)
+   * - ``akm_slot_timer.sv``
+     - 7 of 7 (100%)
+     - 4 of 4 (100%)
+   * - total
+     - 351 of 368 (95.4%)
+     - 376 of 394 (95.4%)
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on each ``.sby`` file in ``dv/formal``. Each
+wrapper instantiates one unit at a small size, drives its ports from free
+inputs under assumptions that keep to the port rules of the unit, and states
+its properties as immediate assertions, which is the form that the proof
+front end reads. A failed, undecided or timed-out task fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit and size
+     - properties
+     - engine and depth
+     - result
+   * - ``akm_rr_arbiter``, ``Width`` of 1, 2, 3, 5 and 8
+     - The grant is one-hot or zero, ``grant_valid`` is set exactly when
+       some request is, no grant without its request, ``grant_index``
+       names the granted bit, and the grant equals the first request at or
+       after ``pointer``, wrapping once. A pointer at or past ``Width`` wraps
+       to 0.
+     - ``smtbmc yices``, unbounded (the arbiter has no state, so the
+       induction step closes at once)
+     - proved for every width
+   * - ``akm_cell_buffer``, IM mode, ``Writers = Readers = 2``,
+       ``Queues = 2``, ``Capacity = 4``, ``TagWidth = 2``, flop banks
+     - Conservation: free rows of both lanes, queued cells and cells in
+       transfer sum to ``Capacity``. Every started cell is allocated. A
+       tracked cell, chosen freely and held for the whole trace, only moves
+       from free to queued to in transfer and back to free, and its
+       ownership bit is set exactly while it is not free. It leaves its
+       queue at the dequeue count that equals its position at enqueue, the
+       cell dequeued at that count is the tracked cell, and its tag comes
+       back with its first beat two cycles after the read.
+     - ``abc bmc3``, bounded to 32 cycles (4 slots) from reset
+     - passed to depth 32
+
+The cell buffer wrapper starts from reset and assumes the IM port rules of
+the cell buffer description: a reservation only with ``reserve_ready`` and
+at most one held per writer, a cell start only at the writer's beat-0 cycle
+with a reservation held, 8 consecutive beats per cell, and a read request
+only at the reader's beat-0 cycle for a queue that holds a cell. Reset may be
+asserted again at any cycle. Beat data, bad marks, tags and register requests
+are free. The data path does not reach any property, so the banks and the
+SECDED logic drop out of the model. At this size the first cell can start in
+slot 1 and is freed late in slot 2, so 32 cycles reach the first reuse of a
+row but not a full buffer turning over many times. An unbounded proof of the
+same wrapper with ``abc pdr`` was still open at frame 19 after about 23 minutes and
+was stopped, so it is not part of the target. The OM mode (reader skip) has
+no proof.
+
+Each property also has a concurrent form that runs in simulation.
+``akm_rr_arbiter_checker`` (``dv/bind``) binds itself to every
+``akm_rr_arbiter`` and asserts the five arbiter properties. The arbiter has
+no clock, so the checker samples on every change of its inputs or grant and
+checks the values that had settled before the change. With the checker added
+to the file list, the random tests of the dispatch matcher testbench passed
+in the simulator for CRRD and CMSD. For the cell buffer,
+``akm_cell_buffer_checker`` already asserts conservation, FIFO order against
+its own queue model, the ownership of every allocated, freed and read cell,
+and the allocation of every started cell. The returned tag has no concurrent
+form.
+
+.. list-table:: Run time of ``make formal`` on 8 cores shared with other jobs
+   :header-rows: 1
+
+   * - proof
+     - time
+   * - ``rr_arbiter`` (5 tasks)
+     - 5 s
+   * - ``cell_buffer``
+     - about 4 minutes

@@ -14,14 +14,17 @@ module akm_rr_arbiter_checker #(
   logic             expected_found;
 
   always_comb begin
+    int wrapped;
+
     expected_found = 1'b0;
     expected_grant = '0;
     for (int step = 0; step < 2 * Width; step++) begin
+      wrapped = (step >= Width) ? step - Width : step;
       if (!expected_found) begin
         if ((step >= int'(pointer) && step < Width && request[step])
             || (step >= Width && request[step-Width])) begin
           expected_found = 1'b1;
-          expected_grant[(step >= Width) ? step - Width : step] = 1'b1;
+          expected_grant[wrapped] = 1'b1;
         end
       end
     end
@@ -50,11 +53,7 @@ module akm_rr_arbiter_checker #(
   assert property (@(watched) settled |-> grant == expected_grant)
   else
     $error(
-        "request %b, pointer %0d: grant %b, expected %b",
-        $sampled(request),
-        $sampled(pointer),
-        $sampled(grant),
-        $sampled(expected_grant)
+        "request %b, pointer %0d: grant %b, expected %b", request, pointer, grant, expected_grant
     );
 
 endmodule

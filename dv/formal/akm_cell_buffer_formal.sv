@@ -12,22 +12,22 @@ module akm_cell_buffer_formal
     localparam int CountWidth = $clog2(Capacity + 1),
     localparam int SumWidth   = $clog2(2 * Capacity + Readers + 1)
 ) (
-    input logic                  clk,
-    input logic                  rst,
-    input logic [   Writers-1:0] wr_valid,
-    input logic [   Writers-1:0] wr_first,
-    input logic [   Writers-1:0] wr_reserve,
-    input logic [   Writers-1:0] wr_bad,
-    input logic [QueueWidth-1:0] wr_queue    [Writers],
-    input logic [  TagWidth-1:0] wr_tag      [Writers],
-    input logic [   BeatWidth-1:0] wr_data   [Writers],
-    input logic [   Readers-1:0] rd_request,
-    input logic [QueueWidth-1:0] rd_queue    [Readers],
-    input logic                  req_valid,
-    input logic                  req_write,
+    input logic                    clk,
+    input logic                    rst,
+    input logic [     Writers-1:0] wr_valid,
+    input logic [     Writers-1:0] wr_first,
+    input logic [     Writers-1:0] wr_reserve,
+    input logic [     Writers-1:0] wr_bad,
+    input logic [  QueueWidth-1:0] wr_queue    [Writers],
+    input logic [    TagWidth-1:0] wr_tag      [Writers],
+    input logic [   BeatWidth-1:0] wr_data     [Writers],
+    input logic [     Readers-1:0] rd_request,
+    input logic [  QueueWidth-1:0] rd_queue    [Readers],
+    input logic                    req_valid,
+    input logic                    req_write,
     input logic [IndAddrWidth-1:0] req_addr,
     input logic [IndDataWidth-1:0] req_wdata,
-    input logic [ CellWidth-1:0] tracked_cell
+    input logic [   CellWidth-1:0] tracked_cell
 );
 
   akm_buf_wr_if #(
@@ -105,8 +105,9 @@ module akm_cell_buffer_formal
   end
 
   always_comb begin
-    if (!reset_seen) assume (rst);
-    else assume (tracked_cell == tracked_cell_start);
+    if (!reset_seen)
+      assume (rst);
+      else assume (tracked_cell == tracked_cell_start);
   end
 
   // driver state

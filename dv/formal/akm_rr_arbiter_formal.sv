@@ -25,14 +25,17 @@ module akm_rr_arbiter_formal #(
   logic [Width-1:0] expected_grant;
 
   always_comb begin
+    int wrapped;
+
     expected_valid = 1'b0;
     expected_grant = '0;
     for (int step = 0; step < 2 * Width; step++) begin
+      wrapped = (step >= Width) ? step - Width : step;
       if (!expected_valid) begin
         if ((step >= int'(pointer) && step < Width && request[step])
             || (step >= Width && request[step-Width])) begin
           expected_valid = 1'b1;
-          expected_grant[(step >= Width) ? step - Width : step] = 1'b1;
+          expected_grant[wrapped] = 1'b1;
         end
       end
     end
