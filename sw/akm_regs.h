@@ -11,6 +11,14 @@
 #define AKM_IND_DATA                    0x024
 #define AKM_IRQ_STATUS                  0x030
 #define AKM_IRQ_ENABLE                  0x034
+#define AKM_CM_MASK                     0x080
+#define AKM_CM_MASK_AUTO                0x084
+#define AKM_CM_MASK_EFFECTIVE           0x088
+#define AKM_LINK_THRESHOLD              0x08C
+#define AKM_AUTO_MASK_LIMIT             0x090
+#define AKM_WATCHDOG_THRESHOLD          0x094
+#define AKM_RESYNC_TIMEOUT              0x098
+#define AKM_RESYNC_CTRL                 0x09C
 
 /* reset values */
 #define AKM_ID_VALUE                    0x414B4D01
@@ -19,6 +27,11 @@
 #define AKM_IND_ADDR_RESET              0x00000000
 #define AKM_IRQ_STATUS_RESET            0x00000000
 #define AKM_IRQ_ENABLE_RESET            0x00000000
+#define AKM_CM_MASK_RESET               0x00000000
+#define AKM_LINK_THRESHOLD_RESET        0x00000010
+#define AKM_AUTO_MASK_LIMIT_RESET       0x00000001
+#define AKM_WATCHDOG_THRESHOLD_RESET    0x00000400
+#define AKM_RESYNC_TIMEOUT_RESET        0x00000010
 
 /* BUILD fields */
 #define AKM_BUILD_N_SHIFT               0
@@ -54,6 +67,36 @@
 /* IRQ_STATUS and IRQ_ENABLE fields */
 #define AKM_IRQ_EVENT_SHIFT             0
 #define AKM_IRQ_EVENT_MASK              0x00000001
+#define AKM_IRQ_CM_MASKED_SHIFT         1
+#define AKM_IRQ_CM_MASKED_MASK          0x00000002
+#define AKM_IRQ_THRESHOLD_SHIFT         2
+#define AKM_IRQ_THRESHOLD_MASK          0x00000004
+#define AKM_IRQ_LOG_OVERFLOW_SHIFT      3
+#define AKM_IRQ_LOG_OVERFLOW_MASK       0x00000008
+
+/* CM_MASK, CM_MASK_AUTO and CM_MASK_EFFECTIVE fields, bit r for CM r */
+#define AKM_CM_MASK_SHIFT               0
+#define AKM_CM_MASK_MASK                0x000000FF
+
+/* threshold and limit fields */
+#define AKM_LINK_THRESHOLD_SHIFT        0
+#define AKM_LINK_THRESHOLD_MASK         0x0000FFFF
+#define AKM_AUTO_MASK_LIMIT_SHIFT       0
+#define AKM_AUTO_MASK_LIMIT_MASK        0x0000000F
+#define AKM_WATCHDOG_THRESHOLD_SHIFT    0
+#define AKM_WATCHDOG_THRESHOLD_MASK     0x0000FFFF
+#define AKM_RESYNC_TIMEOUT_SHIFT        0
+#define AKM_RESYNC_TIMEOUT_MASK         0x000000FF
+#define AKM_RESYNC_TIMEOUT_MIN          8
+
+/* RESYNC_CTRL fields */
+#define AKM_RESYNC_INDEX_SHIFT          0
+#define AKM_RESYNC_INDEX_MASK           0x0000003F
+#define AKM_RESYNC_SCOPE_SHIFT          8
+#define AKM_RESYNC_SCOPE_MASK           0x00000300
+#define AKM_RESYNC_SCOPE_PORT           0x0
+#define AKM_RESYNC_SCOPE_OM             0x1
+#define AKM_RESYNC_SCOPE_ALL            0x2
 
 /* indirect address, common part */
 #define AKM_IND_SPACE_SHIFT             12
@@ -115,10 +158,15 @@
 #define AKM_IND_LINK_OM_MASK            0x00F0
 #define AKM_IND_LINK_KIND_SHIFT         0
 #define AKM_IND_LINK_KIND_MASK          0x000F
+#define AKM_LINK_CRC                    0x0
+#define AKM_LINK_SIDEBAND               0x1
+#define AKM_LINK_LOST                   0x2
+#define AKM_LINK_UNEXPECTED             0x3
 
 /* space 9 fault */
 #define AKM_FAULT_COUNTERS              0x0
 #define AKM_FAULT_LOG                   0x1
+#define AKM_FAULT_MASK_COUNTS           0x2
 #define AKM_FAULT_REQUEST_PARITY        0x00
 #define AKM_FAULT_GRANT_PARITY          0x01
 #define AKM_FAULT_ACCEPT_PARITY         0x02
@@ -188,6 +236,9 @@
   AKM_IND(AKM_SPACE_LINK, cm, (((om) << 4) & 0xF0) | ((kind) & 0x0F))
 #define AKM_IND_FAULT_COUNTER(class) AKM_IND(AKM_SPACE_FAULT, AKM_FAULT_COUNTERS, (class) & 0x0F)
 #define AKM_IND_LOG(offset) AKM_IND(AKM_SPACE_FAULT, AKM_FAULT_LOG, offset)
+#define AKM_IND_MASK_COUNT(cm) AKM_IND(AKM_SPACE_FAULT, AKM_FAULT_MASK_COUNTS, (cm) & 0x07)
+#define AKM_RESYNC(scope, index) \
+  ((((scope) << 8) & AKM_RESYNC_SCOPE_MASK) | ((index) & AKM_RESYNC_INDEX_MASK))
 #define AKM_IND_LOG_ENTRY(entry, word) \
   AKM_IND_LOG(AKM_LOG_ENTRY_BASE | (((entry) & 0x1F) << 1) | ((word) & 0x1))
 

@@ -20,10 +20,10 @@ module akm_csr_checker
     input logic req_valid,
     input logic rsp_valid,
 
-    input ctrl_t ctrl,
-    input logic  irq_status,
-    input logic  irq_enable,
-    input logic  irq
+    input ctrl_t       ctrl,
+    input logic  [3:0] irq_status,
+    input logic  [3:0] irq_enable,
+    input logic        irq
 );
 
   default clocking @(posedge clk);
@@ -76,11 +76,15 @@ module akm_csr_checker
       ctrl.iterations_minus_one
   ) |-> slot_cycle == '0);
 
-  a_no_mask_change :
-  assert property (disable iff (rst) !ctrl.mask_update);
+  // the units never see a resync timeout below its minimum
+  a_resync_timeout_minimum :
+  assert property (disable iff (rst) int'(ctrl.resync_timeout) >= MinResyncTimeout);
+
+  a_mask_pulse :
+  assert property (disable iff (rst) ctrl.mask_update |=> !ctrl.mask_update);
 
   a_irq_level :
-  assert property (disable iff (rst) !$past(rst) |-> irq == $past(irq_status && irq_enable));
+  assert property (disable iff (rst) !$past(rst) |-> irq == $past(|(irq_status & irq_enable)));
 
   c_indirect_error :
   cover property (disable iff (rst) pready && pslverr && paddr == 16'h024);

@@ -1,10 +1,12 @@
 module akm_csr
   import akm_pkg::*;
 #(
-    parameter int N      = 8,
-    parameter int M      = 8,
-    parameter int K      = 8,
-    parameter int Scheme = 0
+    parameter  int N                  = 8,
+    parameter  int M                  = 8,
+    parameter  int K                  = 8,
+    parameter  int Scheme             = 0,
+    localparam int LinkThresholdWidth = 16,
+    localparam int AutoLimitWidth     = 4
 ) (
     input logic clk,
     input logic rst,
@@ -23,7 +25,25 @@ module akm_csr
            akm_reg_if.master  indirect,
            akm_ctrl_if.master control,
     input  logic              event_logged,
-    output logic              irq
+    output logic              irq,
+
+    output logic          [        MaxModules-1:0] software_mask,
+    output logic          [        MaxModules-1:0] auto_mask_clear,
+    output logic          [LinkThresholdWidth-1:0] link_threshold,
+    output logic          [    AutoLimitWidth-1:0] auto_mask_limit,
+    output logic                                   resync_request,
+    output resync_scope_e                          resync_request_scope,
+    output logic          [   FabricPortWidth-1:0] resync_request_index,
+    input  logic          [        MaxModules-1:0] auto_mask,
+    input  logic          [        MaxModules-1:0] effective_mask,
+    input  logic                                   mask_update,
+    input  logic          [        MaxModules-1:0] mask_value,
+    input  logic                                   resync_update,
+    input  resync_scope_e                          resync_scope,
+    input  logic          [   FabricPortWidth-1:0] resync_index,
+    input  logic                                   cm_masked,
+    input  logic                                   threshold_crossed,
+    input  logic                                   log_overflowed
 );
 
   localparam int AddrWidth = 16;
@@ -39,6 +59,14 @@ module akm_csr
   localparam logic [AddrWidth-1:0] AddrIndData = 16'h024;
   localparam logic [AddrWidth-1:0] AddrIrqStatus = 16'h030;
   localparam logic [AddrWidth-1:0] AddrIrqEnable = 16'h034;
+  localparam logic [AddrWidth-1:0] AddrCmMask = 16'h080;
+  localparam logic [AddrWidth-1:0] AddrCmMaskAuto = 16'h084;
+  localparam logic [AddrWidth-1:0] AddrCmMaskEffective = 16'h088;
+  localparam logic [AddrWidth-1:0] AddrLinkThreshold = 16'h08C;
+  localparam logic [AddrWidth-1:0] AddrAutoMaskLimit = 16'h090;
+  localparam logic [AddrWidth-1:0] AddrWatchdogThreshold = 16'h094;
+  localparam logic [AddrWidth-1:0] AddrResyncTimeout = 16'h098;
+  localparam logic [AddrWidth-1:0] AddrResyncCtrl = 16'h09C;
 
   // values and fields
   localparam logic [DataWidth-1:0] IdValue = 32'h414B_4D01;
@@ -48,7 +76,20 @@ module akm_csr
   localparam logic CtrlEnableReset = 1'b1;
   localparam logic [IterationWidth-1:0] CtrlIterationsReset = 2'd3;
   localparam logic [VoqLimitWidth-1:0] VoqLimitReset = 10'd128;
+  localparam logic [LinkThresholdWidth-1:0] LinkThresholdReset = 16'd16;
+  localparam logic [AutoLimitWidth-1:0] AutoMaskLimitReset = 4'd1;
+  localparam logic [WatchdogWidth-1:0] WatchdogThresholdReset = 16'd1024;
+  localparam logic [ResyncTimeoutWidth-1:0] ResyncTimeoutReset = 8'd16;
+  localparam int ResyncIndexLsb = 0;
+  localparam int ResyncScopeLsb = 8;
+  localparam logic [MaxModules-1:0] BuildMask = MaxModules'((1 << M) - 1);
+
+  // interrupt causes
   localparam int IrqEventBit = 0;
+  localparam int IrqCmMaskedBit = 1;
+  localparam int IrqThresholdBit = 2;
+  localparam int IrqLogOverflowBit = 3;
+  localparam int IrqCauses = 4;
 
   localparam int IndirectTimeout = 8;
   localparam int WaitCountWidth = $clog2(IndirectTimeout + 1);
@@ -61,32 +102,36 @@ module akm_csr
     StateDone
   } state_e;
 
-  state_e                       state;
-  logic   [ WaitCountWidth-1:0] wait_count;
-  logic   [      DataWidth-1:0] read_data;
-  logic   [      DataWidth-1:0] response_data;
-  logic                         response_error;
-  logic                         address_mapped;
-  logic                         address_indirect;
-  logic                         write_done;
+  state_e                          state;
+  logic   [    WaitCountWidth-1:0] wait_count;
+  logic   [         DataWidth-1:0] read_data;
+  logic   [         DataWidth-1:0] response_data;
+  logic                            response_error;
+  logic                            address_mapped;
+  logic                            address_indirect;
+  logic                            write_done;
 
-  logic   [ SlotCycleWidth-1:0] slot_cycle;
-  logic   [      SlotWidth-1:0] slot_number;
-  logic                         slot_last;
+  logic   [    SlotCycleWidth-1:0] slot_cycle;
+  logic   [         SlotWidth-1:0] slot_number;
+  logic                            slot_last;
 
   // registers
-  logic                         ctrl_enable;
-  logic   [ IterationWidth-1:0] ctrl_iterations;
-  logic                         ctrl_enable_next;
-  logic   [ IterationWidth-1:0] ctrl_iterations_next;
-  logic                         sched_enable;
-  logic   [ IterationWidth-1:0] sched_iterations;
-  logic   [  VoqLimitWidth-1:0] voq_limit;
-  logic   [   IndAddrWidth-1:0] ind_addr;
-  logic                         irq_status;
-  logic                         irq_enable;
-  logic   [DrainCountWidth-1:0] disabled_boundaries;
-  logic                         drained;
+  logic                            ctrl_enable;
+  logic   [    IterationWidth-1:0] ctrl_iterations;
+  logic                            ctrl_enable_next;
+  logic   [    IterationWidth-1:0] ctrl_iterations_next;
+  logic                            sched_enable;
+  logic   [    IterationWidth-1:0] sched_iterations;
+  logic   [     VoqLimitWidth-1:0] voq_limit;
+  logic   [      IndAddrWidth-1:0] ind_addr;
+  logic   [         IrqCauses-1:0] irq_status;
+  logic   [         IrqCauses-1:0] irq_enable;
+  logic   [         IrqCauses-1:0] irq_set;
+  logic   [         IrqCauses-1:0] irq_clear;
+  logic   [     WatchdogWidth-1:0] watchdog_threshold;
+  logic   [ResyncTimeoutWidth-1:0] resync_timeout;
+  logic   [   DrainCountWidth-1:0] disabled_boundaries;
+  logic                            drained;
 
   akm_slot_timer u_slot_timer (
       .clk        (clk),
@@ -111,8 +156,16 @@ module akm_csr
       AddrVoqLimit: read_data[VoqLimitWidth-1:0] = voq_limit;
       AddrIndAddr: read_data[IndAddrWidth-1:0] = ind_addr;
       AddrIndData: read_data = '0;
-      AddrIrqStatus: read_data[IrqEventBit] = irq_status;
-      AddrIrqEnable: read_data[IrqEventBit] = irq_enable;
+      AddrIrqStatus: read_data[IrqCauses-1:0] = irq_status;
+      AddrIrqEnable: read_data[IrqCauses-1:0] = irq_enable;
+      AddrCmMask: read_data[MaxModules-1:0] = software_mask;
+      AddrCmMaskAuto: read_data[MaxModules-1:0] = auto_mask;
+      AddrCmMaskEffective: read_data[MaxModules-1:0] = effective_mask;
+      AddrLinkThreshold: read_data[LinkThresholdWidth-1:0] = link_threshold;
+      AddrAutoMaskLimit: read_data[AutoLimitWidth-1:0] = auto_mask_limit;
+      AddrWatchdogThreshold: read_data[WatchdogWidth-1:0] = watchdog_threshold;
+      AddrResyncTimeout: read_data[ResyncTimeoutWidth-1:0] = resync_timeout;
+      AddrResyncCtrl: read_data = '0;
       default: address_mapped = 1'b0;
     endcase
   end
@@ -187,32 +240,72 @@ module akm_csr
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      ctrl_enable     <= CtrlEnableReset;
-      ctrl_iterations <= CtrlIterationsReset;
-      voq_limit       <= VoqLimitReset;
-      ind_addr        <= '0;
-      irq_enable      <= 1'b0;
+      ctrl_enable        <= CtrlEnableReset;
+      ctrl_iterations    <= CtrlIterationsReset;
+      voq_limit          <= VoqLimitReset;
+      ind_addr           <= '0;
+      irq_enable         <= '0;
+      software_mask      <= '0;
+      link_threshold     <= LinkThresholdReset;
+      auto_mask_limit    <= AutoMaskLimitReset;
+      watchdog_threshold <= WatchdogThresholdReset;
+      resync_timeout     <= ResyncTimeoutReset;
     end else begin
       ctrl_enable     <= ctrl_enable_next;
       ctrl_iterations <= ctrl_iterations_next;
       if (write_done && paddr == AddrVoqLimit) voq_limit <= pwdata[VoqLimitWidth-1:0];
       if (write_done && paddr == AddrIndAddr) ind_addr <= pwdata[IndAddrWidth-1:0];
-      if (write_done && paddr == AddrIrqEnable) irq_enable <= pwdata[IrqEventBit];
+      if (write_done && paddr == AddrIrqEnable) irq_enable <= pwdata[IrqCauses-1:0];
+      if (write_done && paddr == AddrCmMask) software_mask <= pwdata[MaxModules-1:0] & BuildMask;
+      if (write_done && paddr == AddrLinkThreshold) begin
+        link_threshold <= pwdata[LinkThresholdWidth-1:0];
+      end
+      if (write_done && paddr == AddrAutoMaskLimit) begin
+        auto_mask_limit <= pwdata[AutoLimitWidth-1:0];
+      end
+      if (write_done && paddr == AddrWatchdogThreshold) begin
+        watchdog_threshold <= pwdata[WatchdogWidth-1:0];
+      end
+      if (write_done && paddr == AddrResyncTimeout) begin
+        resync_timeout <= pwdata[ResyncTimeoutWidth-1:0];
+      end
     end
   end
 
-  // a new event wins over a clearing write in the same cycle
+  // automatic masks are cleared by writing 1, resyncs start from a write pulse
   always_ff @(posedge clk) begin
     if (rst) begin
-      irq_status <= 1'b0;
+      auto_mask_clear      <= '0;
+      resync_request       <= 1'b0;
+      resync_request_scope <= ResyncPort;
+      resync_request_index <= '0;
+    end else begin
+      auto_mask_clear <= (write_done && paddr == AddrCmMaskAuto) ? pwdata[MaxModules-1:0] : '0;
+      resync_request  <= write_done && (paddr == AddrResyncCtrl);
+      if (write_done && paddr == AddrResyncCtrl) begin
+        resync_request_scope <= resync_scope_e'(pwdata[ResyncScopeLsb+:2]);
+        resync_request_index <= pwdata[ResyncIndexLsb+:FabricPortWidth];
+      end
+    end
+  end
+
+  // a new cause wins over a clearing write in the same cycle
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqEventBit] = event_logged;
+    irq_set[IrqCmMaskedBit] = cm_masked;
+    irq_set[IrqThresholdBit] = threshold_crossed;
+    irq_set[IrqLogOverflowBit] = log_overflowed;
+    irq_clear = (write_done && paddr == AddrIrqStatus) ? pwdata[IrqCauses-1:0] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      irq_status <= '0;
       irq        <= 1'b0;
     end else begin
-      if (event_logged) begin
-        irq_status <= 1'b1;
-      end else if (write_done && paddr == AddrIrqStatus && pwdata[IrqEventBit]) begin
-        irq_status <= 1'b0;
-      end
-      irq <= irq_status && irq_enable;
+      irq_status <= (irq_status & ~irq_clear) | irq_set;
+      irq        <= |(irq_status & irq_enable);
     end
   end
 
@@ -238,10 +331,18 @@ module akm_csr
   assign drained = (int'(disabled_boundaries) == DrainBoundaries) && !sched_enable;
 
   always_comb begin
-    control.ctrl                      = '0;
-    control.ctrl.sched_enable         = sched_enable;
+    control.ctrl = '0;
+    control.ctrl.sched_enable = sched_enable;
     control.ctrl.iterations_minus_one = sched_iterations;
-    control.ctrl.voq_limit            = voq_limit;
+    control.ctrl.voq_limit = voq_limit;
+    control.ctrl.watchdog_threshold = watchdog_threshold;
+    control.ctrl.resync_timeout       = (int'(resync_timeout) < MinResyncTimeout) ?
+        ResyncTimeoutWidth'(MinResyncTimeout) : resync_timeout;
+    control.ctrl.mask_update = mask_update;
+    control.ctrl.mask_value = mask_value;
+    control.ctrl.resync_update = resync_update;
+    control.ctrl.resync_scope = resync_scope;
+    control.ctrl.resync_index = resync_index;
   end
 
   logic unused_inputs;

@@ -42,6 +42,25 @@ module akm_fabric
   logic event_logged;
   logic [EventLanes-1:0] event_overflow;
 
+  // fault manager and register block
+  logic [MaxModules-1:0] software_mask;
+  logic [MaxModules-1:0] auto_mask_clear;
+  logic [15:0] link_threshold;
+  logic [3:0] auto_mask_limit;
+  logic resync_request;
+  resync_scope_e resync_request_scope;
+  logic [FabricPortWidth-1:0] resync_request_index;
+  logic [MaxModules-1:0] auto_mask;
+  logic [MaxModules-1:0] effective_mask;
+  logic mask_update;
+  logic [MaxModules-1:0] mask_value;
+  logic resync_update;
+  resync_scope_e resync_scope;
+  logic [FabricPortWidth-1:0] resync_index;
+  logic cm_masked;
+  logic threshold_crossed;
+  logic log_overflowed;
+
   // links and messages, indexed from the driving side
   akm_link_if im_link[K*M] ();
   akm_link_if cm_in[M*K] ();
@@ -120,12 +139,12 @@ module akm_fabric
         .CentralIndex(cm),
         .Scheme      (Scheme)
     ) u_central_module (
-        .clk     (clk),
-        .rst     (rst),
-        .sched   (cm_sched[cm*K+:K]),
-        .link_in (cm_in[cm*K+:K]),
-        .link_out(cm_link[cm*K+:K]),
-        .control (control),
+        .clk           (clk),
+        .rst           (rst),
+        .sched         (cm_sched[cm*K+:K]),
+        .link_in       (cm_in[cm*K+:K]),
+        .link_out      (cm_link[cm*K+:K]),
+        .control       (control),
         .events        (module_events[K+cm]),
         .event_overflow(event_overflow[K+cm]),
         .regs          (unit_regs[K+cm])
@@ -157,14 +176,34 @@ module akm_fabric
   end
 
   akm_fault_manager #(
+      .Modules(K),
+      .Links  (M),
+      .Ports  (N),
       .Sources(EventLanes)
   ) u_fault_manager (
-      .clk         (clk),
-      .rst         (rst),
-      .events      (module_events),
-      .overflow    (event_overflow),
-      .regs        (unit_regs[RegSlaves-1]),
-      .event_logged(event_logged)
+      .clk                 (clk),
+      .rst                 (rst),
+      .events              (module_events),
+      .overflow            (event_overflow),
+      .regs                (unit_regs[RegSlaves-1]),
+      .event_logged        (event_logged),
+      .software_mask       (software_mask),
+      .auto_mask_clear     (auto_mask_clear),
+      .link_threshold      (link_threshold),
+      .auto_mask_limit     (auto_mask_limit),
+      .resync_request      (resync_request),
+      .resync_request_scope(resync_request_scope),
+      .resync_request_index(resync_request_index),
+      .auto_mask           (auto_mask),
+      .effective_mask      (effective_mask),
+      .mask_update         (mask_update),
+      .mask_value          (mask_value),
+      .resync_update       (resync_update),
+      .resync_scope        (resync_scope),
+      .resync_index        (resync_index),
+      .cm_masked           (cm_masked),
+      .threshold_crossed   (threshold_crossed),
+      .log_overflowed      (log_overflowed)
   );
 
   akm_csr #(
@@ -173,22 +212,39 @@ module akm_fabric
       .K     (K),
       .Scheme(Scheme)
   ) u_csr (
-      .clk         (clk),
-      .rst         (rst),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .paddr       (paddr),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       (pprot),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .indirect    (indirect),
-      .control     (control),
-      .event_logged(event_logged),
-      .irq         (irq)
+      .clk                 (clk),
+      .rst                 (rst),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .indirect            (indirect),
+      .control             (control),
+      .event_logged        (event_logged),
+      .irq                 (irq),
+      .software_mask       (software_mask),
+      .auto_mask_clear     (auto_mask_clear),
+      .link_threshold      (link_threshold),
+      .auto_mask_limit     (auto_mask_limit),
+      .resync_request      (resync_request),
+      .resync_request_scope(resync_request_scope),
+      .resync_request_index(resync_request_index),
+      .auto_mask           (auto_mask),
+      .effective_mask      (effective_mask),
+      .mask_update         (mask_update),
+      .mask_value          (mask_value),
+      .resync_update       (resync_update),
+      .resync_scope        (resync_scope),
+      .resync_index        (resync_index),
+      .cm_masked           (cm_masked),
+      .threshold_crossed   (threshold_crossed),
+      .log_overflowed      (log_overflowed)
   );
 
   akm_reg_fanout #(
