@@ -26,6 +26,21 @@ Register block
      - From the fault manager, one pulse per event.
    * - ``irq``
      - Registered level interrupt.
+   * - ``software_mask``, ``link_threshold``, ``auto_mask_limit``
+     - To the fault manager, straight from CM_MASK, LINK_THRESHOLD and
+       AUTO_MASK_LIMIT.
+   * - ``auto_mask_clear``
+     - To the fault manager, registered, the bits written to CM_MASK_AUTO for
+       one cycle.
+   * - ``resync_request``, ``resync_request_scope``, ``resync_request_index``
+     - To the fault manager, registered, one pulse per RESYNC_CTRL write.
+   * - ``auto_mask``, ``effective_mask``
+     - From the fault manager, read as CM_MASK_AUTO and CM_MASK_EFFECTIVE.
+   * - ``mask_update`` to ``resync_index``
+     - From the fault manager, registered, passed into ``control.ctrl``
+       without a further stage.
+   * - ``cm_masked``, ``threshold_crossed``, ``log_overflowed``
+     - From the fault manager, pulses that set IRQ_STATUS bits 1 to 3.
 
 A small sequencer serves one transfer at a time. In the idle state it looks at
 ``psel``. For a plain register it registers the read data and the error flag
@@ -40,8 +55,10 @@ reset holds in the idle state, so no transfer completes during reset.
 ``control.ctrl`` carries the scheduler enable, the iteration count and the VOQ
 limit. The enable and the iteration count are copied from CTRL at the end of
 each slot (including a write in that same cycle), so every unit sees them
-change only at a slot boundary. The VOQ limit is driven directly from its
-register. The CM mask fields are held at zero until masking is built.
+change only at a slot boundary. The VOQ limit and the watchdog threshold are
+driven directly from their registers, and the resync timeout from its
+register raised to 8 when it is lower. The mask and resync fields come from
+the fault manager's output registers.
 
 STATUS.DRAINED counts slot boundaries with the broadcast enable at 0 and is
 set after two, while the enable stays 0. The central arbiter and the dispatch
@@ -49,8 +66,8 @@ matcher apply the same rule to their own pointer writes from the same
 broadcast, so the units and STATUS agree cycle by cycle. The control
 broadcast must therefore reach every unit without added register stages.
 
-IRQ_STATUS.EVENT is set by ``event_logged``. A set and a clearing write in
-the same cycle leave the bit set.
+IRQ_STATUS.EVENT is set by ``event_logged`` and bits 1 to 3 by their
+pulses. A set and a clearing write in the same cycle leave the bit set.
 
 Event merge
 -----------
@@ -89,9 +106,18 @@ Fault manager
    * - ``overflow[Sources]``
      - The overflow pulse of each module's event merge.
    * - ``regs``
-     - ``akm_reg_if.slave``, indirect space 9.
+     - ``akm_reg_if.slave``, indirect spaces 8 and 9.
    * - ``event_logged``
-     - Pulses once for every event taken into the log stage, stored or not.
+     - Pulses once for every cycle in which events are taken into the log
+       stage, stored or not.
+   * - mask, threshold and resync ports
+     - To and from the register block, as listed there.
+
+The lanes are the IMs (0 to ``K-1``), the CMs (``K`` to ``K+M-1``) and the
+OMs (``K+M`` to ``2K+M-1``), in the order in which the top level connects
+them. Link events are taken from the OM lanes, bad grants and resync
+timeouts and credit errors from the IM lanes and accept mismatches from the
+CM lanes.
 
 The class counters look at all lanes directly, before the manager's own merge,
 so several events of one class in one cycle all count. The number of matching
@@ -100,52 +126,59 @@ cycle. The event overflow class adds one for every lane overflow pulse and one
 for an overflow of the manager's own merge.
 
 The error log is a ring of 32 entries in flops, filled from the manager's merge
-of all lanes. Each entry holds the slot number of the manager's slot timer in
-the cycle the entry is written, and the event's code, location and detail. The
-ring has a first index and a count. A new event is written at the first index
-plus the count while the count is below 32, and otherwise increments
-LOG_OVERFLOW. LOG_POP moves the first index and lowers the count. A read of
-entry ``e`` selects the ring entry at the first index plus ``e``.
+of all lanes and from the manager's own threshold events. Each entry holds the
+slot stamp, code, location and detail of its event. The ring has a first index
+and a count. Up to two events are written per cycle, the merged event at the
+first index plus the count and the manager's own event after it, each while
+the count is below 32. An event that finds the log full increments
+LOG_OVERFLOW and pulses ``log_overflowed``. LOG_POP moves the first index and
+lowers the count. A read of entry ``e`` selects the ring entry at the first
+index plus ``e``.
 
-The slot stamp is the slot in which the event reaches the log, which is the
-slot of detection or a later one. A CM accept event detected in the last cycle
-of a slot is always stamped with the next slot. Without contention an
-event is written to the log two cycles after it reaches the manager, and the
-module's own merge adds two cycles before that. Each merge adds up to one
-more cycle per competing source when several events arrive together.
+The slot stamp is carried in the event from the unit that detected it. Without
+contention an event is written to the log two cycles after it reaches the
+manager, and the module's own merge adds two cycles before that. Each merge
+adds up to one more cycle per competing source when several events arrive
+together.
+
+Link error counts
+~~~~~~~~~~~~~~~~~
+
+Each OM lane is decoded in the cycle an event arrives, and a link event of CM
+``r`` (location bits 5:3) is registered with its kind. In the next cycle the
+counter LC(r,j) of that kind is incremented through one incrementer per OM,
+because an OM lane carries at most one event per cycle. The counters are
+32 bits and wrap.
+
+Masking
+~~~~~~~
+
+The charges of each CM are counted over all lanes in the cycle they arrive,
+registered, and added to its 16-bit saturating masking count in the next
+cycle. A count at or above a non-zero LINK_THRESHOLD sets the CM's crossed
+flag and queues a crossing. One crossing is decided per cycle, lowest CM
+first, against the automatic masks of the previous decisions, and its event
+and interrupt pulse are registered. The effective mask is the software mask
+or the automatic mask, limited to the ``M`` CMs of the build. A register
+holds the last broadcast value, which drives ``mask_value``. When the
+effective mask differs from it and no mask has been sent in the current slot,
+``mask_update`` is raised for one cycle with the new value. A CM whose
+effective bit fell in the previous cycle has its masking count, crossed flag,
+queued crossing and link error counts cleared.
+
+Resync requests
+~~~~~~~~~~~~~~~
+
+Requests from the lanes and from RESYNC_CTRL set bits in three pending sets:
+one bit per fabric port, one per OM and one for the whole fabric. Each cycle
+the highest request (the whole fabric, else the lowest OM, else the lowest
+port) is registered onto ``resync_update``, ``resync_scope`` and
+``resync_index``, and every pending bit that it covers is cleared. Bits set
+in the same cycle stay pending, so no request is lost. The index of a port
+request is the egress fabric port ``p = j*N + h`` and that of an OM request
+is ``j``.
 
 Indirect answers follow the common rule: the request is registered, the
 counter, log word or log state is read in the next cycle, and the answer is
-registered in the cycle after. Addresses in space 9 outside the map, and every
-write except to LOG_POP, are answered with ``rsp_error``.
-
-Not built yet
--------------
-
-The following parts of fault handling are not in the RTL yet. Their hooks are
-in place but they do nothing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - function
-     - state and extension point
-   * - CM masking (automatic at the link error threshold, and by software)
-     - ``control.ctrl.mask_update``, ``mask_value`` and ``mask_slot`` are
-       driven to zero by the register block. The central arbiter does not
-       read them yet.
-   * - Link error counts per LC(r,j) (indirect space 8)
-     - Nothing answers space 8, so reads end with PSLVERR after the time-out.
-       The counts belong in the fault manager, fed by the link events
-       (EvLinkCrc, EvLinkSideband, EvLinkLost, EvLinkUnexpected) from the
-       class counting stage.
-   * - Credit resynchronization control and its time-out
-     - No registers. Resync events are logged if a unit sends them.
-   * - Starvation watchdog threshold
-     - No register. Watchdog events are logged if a unit sends them.
-   * - CM mask, effective mask and threshold registers
-     - Not in the APB map. Further blocks of indirect space 9 (address
-       [11:8] of 2 and above) are answered with ``rsp_error``.
-   * - Slot stamp at detection
-     - The event carries no slot number, so the stamp is taken at the log, as
-       described above.
+registered in the cycle after. Addresses in spaces 8 and 9 outside the map,
+and every write except to LOG_POP, are answered with ``rsp_error``.

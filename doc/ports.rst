@@ -360,9 +360,9 @@ keeps the mark for the life of the cell.
 with ``port`` and ``source_module`` from the claim. ``arrived`` pulses in
 cycle ``x+1`` for every written cell, with the queue and tag of beat 0.
 
-The credit resynchronization that an unexpected cell should start is not
-built yet. Until it is, the credit of a cell dropped as unexpected (including
-one whose notice had bad parity) is not returned.
+The credit of a cell dropped as unexpected (including one whose notice had
+bad parity) is not returned. The fault manager resynchronizes every port of
+the OM on ``EvLinkUnexpected`` instead.
 
 Events
 ~~~~~~
@@ -418,6 +418,8 @@ Credit return
      - ``akm_credit_event_if.consumer`` from the link receivers.
    * - ``arrived[M]``
      - ``akm_credit_event_if.consumer`` from the link receivers.
+   * - ``control``
+     - ``akm_ctrl_if.unit``, for the resync broadcasts.
    * - ``credit[N]``
      - ``akm_credit_if.om``, the credit bus of egress port ``p = j*N + h``.
 
@@ -427,7 +429,7 @@ cycle, and several can arrive in one cycle. In each cycle every port picks
 one IM with ``pending_count > 0`` by round robin from its pointer, which then
 moves to one past that IM. The message is registered and is on ``credit[h]``
 in the next cycle with ``valid = 1``, ``reply = 0``, ``source = i``,
-``epoch = 0``, ``count = pending_count[h][i]`` and even parity
+the port's epoch, ``count = pending_count[h][i]`` and even parity
 (``credit_parity``). The sent count is subtracted in the same edge in which
 it is registered, and pulses of that cycle stay pending. A pulse in cycle
 ``t`` can therefore be on the bus in cycle ``t+2`` at the earliest. With no
@@ -439,8 +441,34 @@ held in this OM. It rises with every ``arrived`` pulse and falls with every
 in cycle ``x`` is counted from cycle ``x+2``. Lost cells never enter it. It is kept for the credit
 resynchronization snapshot and for the testbench's credit invariant.
 
-Resynchronization is not built yet, so every message carries epoch 0 and no
-reply is ever sent.
+Resynchronization
+~~~~~~~~~~~~~~~~~
+
+Each port keeps a 2-bit epoch, reset to 0. A resync broadcast on
+``control.ctrl`` covers port ``h`` when its scope is every port, when it is
+one OM and the index is ``j``, or when it is one port and the index is
+``j*N + h``. The broadcasts covering a port in one slot ``t`` are counted,
+and the count travels with the slot through five slot registers.
+
+In cycle 5 of slot ``t + 5`` (``S + 3``) the port takes its snapshot. It
+advances its epoch by the number of broadcasts of slot ``t``, copies
+``pair_occupancy[h][i]`` of every IM as the reply counts, and replaces
+``pending_count[h][i]`` of every IM by the pulses of that cycle alone. In the
+same cycle it registers the reply of IM 0 instead of a credit, and in the
+following ``K - 1`` cycles the replies of IMs 1 to ``K - 1``, each with
+``valid = 1``, ``reply = 1``, ``source = i``, the new epoch, the snapshot
+count and even parity. The round robin of credits resumes after the last
+reply, and every later credit carries the new epoch. The reply of IM ``i`` is
+therefore on ``credit[h]`` in cycle ``8(S + 3) + 6 + i``.
+
+The snapshot waits until cycle 5 because of lost credits. The last cells of
+the port before the freeze travel in data slot ``S + 1``. On link 7 their
+beat-0 cycle is cycle 4 of slot ``S + 2``, and with ``K`` claims the lost
+pulses run until cycle 4 of slot ``S + 3``. A lost pulse that came after the
+snapshot would return a credit that the reply already covers. Every written
+cell is counted in ``pair_occupancy`` from cycle 6 of slot ``S + 2`` at the
+latest. A port takes at most one snapshot per slot, and its replies end
+before the next one.
 
 Where events meet
 -----------------
@@ -461,6 +489,10 @@ Where events meet
      - Both are added.
    * - A pulse for the pair whose message is sent in that cycle
      - The message carries the count before the pulse, which stays pending.
+   * - A pulse in the snapshot cycle
+     - It stays pending and is sent with the new epoch after the replies.
+   * - Several resync broadcasts covering one port in one slot
+     - One snapshot, and the epoch advances by their number.
    * - A lost claim and a new slot's claims in the same receiver
      - Lost pulses of a slot end before the next beat-0 cycle, because there
        are at most ``K <= 8`` claims per slot.

@@ -91,6 +91,46 @@ Register map
      - RW
      - 0x0000_0000
      - Interrupt enables, bit for bit as IRQ_STATUS.
+   * - 0x080
+     - CM_MASK
+     - RW
+     - 0x0000_0000
+     - CMs masked by software.
+   * - 0x084
+     - CM_MASK_AUTO
+     - W1C
+     - 0x0000_0000
+     - CMs masked automatically.
+   * - 0x088
+     - CM_MASK_EFFECTIVE
+     - RO
+     - 0x0000_0000
+     - CM_MASK or CM_MASK_AUTO.
+   * - 0x08C
+     - LINK_THRESHOLD
+     - RW
+     - 0x0000_0010
+     - Masking count at which a CM is masked automatically.
+   * - 0x090
+     - AUTO_MASK_LIMIT
+     - RW
+     - 0x0000_0001
+     - Largest number of CMs masked automatically.
+   * - 0x094
+     - WATCHDOG_THRESHOLD
+     - RW
+     - 0x0000_0400
+     - Starvation watchdog threshold in slots.
+   * - 0x098
+     - RESYNC_TIMEOUT
+     - RW
+     - 0x0000_0010
+     - Resync reply timeout in slots.
+   * - 0x09C
+     - RESYNC_CTRL
+     - WO
+     - 0x0000_0000
+     - A write starts a credit resynchronization. Reads return zero.
 
 .. list-table:: Fields
    :header-rows: 1
@@ -138,16 +178,96 @@ Register map
    * - IRQ_STATUS
      - 0
      - EVENT
-     - An error event reached the fault manager. Set by hardware, cleared by
-       writing 1.
+     - An event was taken into the error log stage, stored or not.
+   * - IRQ_STATUS
+     - 1
+     - CM_MASKED
+     - A CM was masked automatically.
+   * - IRQ_STATUS
+     - 2
+     - THRESHOLD
+     - A CM reached LINK_THRESHOLD and was not masked automatically.
+   * - IRQ_STATUS
+     - 3
+     - LOG_OVERFLOW
+     - An event was not stored because the error log was full.
+   * - CM_MASK, CM_MASK_AUTO, CM_MASK_EFFECTIVE
+     - 7:0
+     - MASK
+     - Bit ``r`` for CM ``r``. Bits ``M`` and above are zero.
+   * - LINK_THRESHOLD
+     - 15:0
+     - THRESHOLD
+     - 0 disables automatic masking and threshold events.
+   * - AUTO_MASK_LIMIT
+     - 3:0
+     - LIMIT
+     - 0 disables automatic masking.
+   * - WATCHDOG_THRESHOLD
+     - 15:0
+     - THRESHOLD
+     - 0 disables the watchdog.
+   * - RESYNC_TIMEOUT
+     - 7:0
+     - TIMEOUT
+     - Values below 8 read back as written and act as 8.
+   * - RESYNC_CTRL
+     - 5:0
+     - INDEX
+     - Egress port ``p`` for scope 0, OM ``j`` for scope 1, ignored for
+       scope 2.
+   * - RESYNC_CTRL
+     - 9:8
+     - SCOPE
+     - 0 one port, 1 every port of one OM, 2 every port. Scope 3 starts
+       nothing.
 
 CTRL reads back the written value at once. The units see a new ENABLE and
 ITERATIONS from the next slot boundary on, and both hold for whole slots.
 VOQ_LIMIT applies from the cycle after the write.
 
-When hardware sets IRQ_STATUS.EVENT in the same cycle as software writes 1 to
-it, the bit stays set, so no event is missed. The ``irq`` output is
+Every IRQ_STATUS bit is set by hardware and cleared by writing 1. When
+hardware sets a bit in the same cycle as software writes 1 to it, the bit
+stays set, so no cause is missed. The ``irq`` output is
 ``|(IRQ_STATUS & IRQ_ENABLE)``, registered, and is a level.
+
+CM masking
+----------
+
+The effective mask is CM_MASK or CM_MASK_AUTO and follows a write in the
+next cycle. The fault manager broadcasts a changed effective mask to every
+unit in the first cycle in which it differs from the last broadcast, but
+never twice in one slot, and the units apply it two slot boundaries later as
+the fault description states. Software clears an automatic mask by
+writing 1 to its bit in CM_MASK_AUTO. A CM whose effective bit falls from 1
+to 0 has its masking count and its link error counts cleared in the next
+cycle, and an event of that CM in that cycle is not counted.
+
+The masking count of CM ``r`` is the sum of the link error events of its
+links LC(r,j) (EvLinkCrc, EvLinkSideband, EvLinkLost, EvLinkUnexpected),
+the EvGrantParity events of the IMs on link ``r`` and the EvAcceptMismatch
+events of CM ``r`` that report a regular grant without an accept. It is 16
+bits wide and saturates. When it reaches LINK_THRESHOLD the CM crosses the
+threshold once until its count is cleared. Crossings are decided one per
+cycle, lowest CM first. A crossing CM is masked automatically
+(``EvCmMaskAuto``, IRQ_STATUS.CM_MASKED) when it is not masked already and
+fewer than AUTO_MASK_LIMIT CMs are masked automatically. Otherwise the
+crossing is only logged (``EvCmThreshold``, IRQ_STATUS.THRESHOLD). Both
+events carry the CM as location and the masking count as detail.
+
+Credit resynchronization
+------------------------
+
+A write of RESYNC_CTRL requests a resynchronization, as do the events
+``EvCreditParity`` and ``EvResyncTimeout`` (of port ``p``, the event's
+location) and ``EvLinkUnexpected`` (of every port of the receiving OM). A
+port index outside the fabric or an OM index of ``K`` or above starts
+nothing. The fault manager keeps pending requests per port, per OM and for
+the whole fabric and broadcasts one per cycle, the whole fabric first, then
+the OMs and then the ports, each lowest index first. A broadcast removes
+every pending request that it covers, and a request that arrives in the
+cycle of its broadcast stays pending for one more. The broadcast carries
+the scope and index of RESYNC_CTRL.
 
 Drained state and pointer writes
 --------------------------------
@@ -246,7 +366,8 @@ architecture: IM ``i``, CM ``r``, OM ``j``, VOQ ``v = h*K + j``, fabric port
      - RW when drained
    * - 8 link
      - [11:8] CM ``r``, [7:4] OM ``j``, [3:0] kind
-     - link error counts of LC(r,j), not built yet
+     - link error counts of LC(r,j), kind 0 CRC, 1 sideband, 2 lost,
+       3 unexpected
      - RO
    * - 9 fault
      - [11:8] 0, [7:0] class
@@ -256,9 +377,18 @@ architecture: IM ``i``, CM ``r``, OM ``j``, VOQ ``v = h*K + j``, fabric port
      - [11:8] 1, [7:0] offset
      - error log, see below
      - see below
+   * - 9 fault
+     - [11:8] 2, [7:0] CM ``r``
+     - masking count of CM ``r``
+     - RO
 
 In space 7, ``address[7:3]`` must be zero and ``j`` below ``K``. A pointer
 read returns the pointer in the low bits and zero above them.
+
+The fault manager owns spaces 8 and 9 whole. In space 8 an address with
+``r`` of ``M`` or above, ``j`` of ``K`` or above or a kind of 4 or above
+holds nothing, and so does an address of space 9 outside the map above.
+Link error counts are 32 bits and are cleared when their CM is unmasked.
 
 Fault counters
 ~~~~~~~~~~~~~~
@@ -324,6 +454,8 @@ released.
      - RO
      - [15:0] detail, [31:16] zero.
 
-An entry at or beyond LOG_COUNT reads as zero. A pop and a new event in the
+The slot stamp is the slot in which the unit detected the event, and for
+``EvCmMaskAuto`` and ``EvCmThreshold`` the slot of the fault manager's
+decision. An entry at or beyond LOG_COUNT reads as zero. A pop and a new event in the
 same cycle are both applied. The event codes, locations and details are listed
 in the control description.
