@@ -973,3 +973,167 @@ form.
      - 5 s
    * - ``cell_buffer``
      - about 4 minutes
+
+Fault tests
+-----------
+
+``tb_faults`` (``dv/tb/tb_faults.sv``) places ``akm_fabric`` as ``dut`` at
+``N = M = K = 4`` by default and reuses the port and APB models, the cell
+package, the scoreboard, the register constants and every bound checker of
+``tb_fabric``. The schedule checker of the transaction model is left out,
+because the model does not know masks, resynchronizations or corrupted
+messages. A test passes when the scoreboard, the bound checkers and its own
+checks report no error. Run one with::
+
+  tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=4 --param M=4 --param K=4 --param Scheme=0 --plusarg test=NAME --seed 1
+
+A cycle watchdog (``+max_cycles``, 1,000,000 by default) ends a hung test
+with ``TEST FAILED``.
+
+Fault-injection model
+~~~~~~~~~~~~~~~~~~~~~
+
+``akm_fault_bfm`` (``dv/bfm/akm_fault_bfm.sv``) is bound into ``akm_fabric``
+as ``u_fault_bfm`` by ``dv/tb/tb_fault_binds.sv``. A test arms a fault
+through a task with a set of targets and a budget (``-1`` for no limit). The
+model forces the chosen signal in exactly the cycle that carries the message
+and releases it after the clock edge that samples it, and it records every
+fault with its kind, target, slot and the tag of the cell it hits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - fault
+   * - ``corrupt_requests``, ``corrupt_grants``, ``corrupt_accepts``
+     - Inverted parity of a valid request (slot cycle 0), grant (cycle 4) or
+       accept (cycle 7) on ``sched_link[i*M + r]``. Grants can be limited to
+       regular grants.
+   * - ``corrupt_notices``
+     - Inverted parity of a notice with a valid bit on ``notice[i*K + j]`` in
+       cycle 0 of the data slot.
+   * - ``corrupt_credits``
+     - A credit message on ``credit_bus[p]`` with inverted parity, a reply
+       with inverted parity, or a reply of the next epoch with good parity.
+   * - ``corrupt_link_crc``
+     - One payload bit of beat 2 of a cell on ``cm_link[r*K + j]``, so that
+       only the CRC check of the OM sees it.
+   * - ``corrupt_link_source``
+     - Bit 0 of the sideband source in beat 3, with the sideband parity kept
+       good.
+   * - ``hold_idle``
+     - LC(r,j) carries nothing for the cells of the given data slots. The
+       cells lost are taken from ``im_link``, which feeds the CM.
+   * - ``copy_cells``
+     - Every beat of the next cell of LC(r,j) also appears on an idle
+       LC(r,j') in the same cycles.
+   * - ``flip_im_bit``
+     - One stored bit of an IM buffer bank, through ``flip_bit`` of the macro
+       model.
+
+A cell hit by a link fault is taken out of the scoreboard. It must leave
+with ``tuser`` or be discarded, and the number of bad cells counted by the
+egress ports plus those seen with ``tuser`` must equal the number of cells
+corrupted.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - passes when
+   * - ``grant_last_cell``
+     - One cell in an empty fabric, and its first grant with bad parity.
+     - The cell is delivered intact, grant parity errors (space 9, class 1)
+       and accept mismatches count 1, one ``EvGrantParity`` entry is logged
+       at ``8*i + r`` with the slot of the grant, the CM's masking count is
+       2 and no cell is lost.
+   * - ``mask_in_flight``
+     - 60% load. Four times, a CM is masked through ``CM_MASK`` in a random
+       slot cycle, and unmasked 60 slots later.
+     - ``CM_MASK_EFFECTIVE`` follows the write, no cell starts on the CM
+       from the write slot plus 5, cells use it again after the unmask, no
+       cell is lost or duplicated and no lost cell is counted.
+   * - ``mask_target``
+     - 80% uniform load, CM ``M-1`` masked by software, then unmasked, then
+       masked automatically by CRC faults on its links with
+       ``LINK_THRESHOLD`` at 8.
+     - Only corrupted cells are lost, each logged as ``EvLinkCrc`` at its
+       link, one ``EvCmMaskAuto``, and in both cases the throughput of the
+       measured window is at least 7/8 of slot capacity.
+   * - ``og_emptied``
+     - CRRD-OG. 120 rounds from an empty fabric in which IM 0 holds one cell
+       for OM 1 and every port sends a cell to OM 0.
+     - Each open grant for OM 1 that meets a regular grant for OM 1 in the
+       same slot moves no cell of OM 1 on its link, an accepted open grant
+       moves a cell, at least one such case occurs, and nothing is lost.
+   * - ``resync_race``
+     - 70% load with 20% to one port. Twelve resyncs by ``RESYNC_CTRL``, of
+       one port or of all, in random slot cycles.
+     - Every resynchronized port receives cells within 40 slots, the frozen
+       check holds, and nothing is lost.
+   * - ``resync_parity``
+     - 50% load with 25% to one port. A credit message with bad parity, then
+       a software resync whose reply comes with the next epoch, then one
+       whose reply has bad parity.
+     - The bad credit and the bad reply are counted (class 5) and start
+       resyncs, the wrong epoch ends in ``EvResyncTimeout`` and a restart,
+       and the port receives cells after each.
+   * - ``r3_og_frozen``
+     - CRRD-OG, 80% load with 30% to port 1. Sixteen resyncs of port 1 or of
+       all ports.
+     - The frozen check holds, cells for port 1 moved by open grants occur,
+       and nothing is lost.
+   * - ``r4_two_cms``
+     - Bad-CRC cells from ingress port 3, then ``LINK_THRESHOLD`` 4 and four
+       CRC faults on the links of CM 1 and then of CM 2, at 50% load.
+     - The ingress CRC drops are counted at the port and no masking count
+       moves. Only CM 1 is masked automatically, CM 2 logs
+       ``EvCmThreshold`` and sets ``IRQ_STATUS.THRESHOLD`` and ``irq``, and
+       every corrupted cell is logged.
+   * - ``r5_sideband``
+     - 50% load, ``LINK_THRESHOLD`` 4, four sideband source flips on the
+       links of CM 2.
+     - CM 2 is masked automatically and each faulty cell is logged as
+       ``EvLinkSideband``.
+   * - ``r5_idle``
+     - 60% load with 40% to port ``2N``, ``LINK_THRESHOLD`` 3, LC(1,2) held
+       idle for 8 slots.
+     - CM 1 is masked automatically, every lost cell is counted in an
+       ``EvLinkLost`` entry, and nothing else is lost.
+   * - ``c1_bad_grants``
+     - 20% load plus a cell every other slot from port 0 to port ``N+1``,
+       and every grant of CM 0 with bad parity.
+     - CM 0 is masked automatically and the cells of VOQ(0,1,1) move on
+       other links afterwards.
+   * - ``c2_unexpected``
+     - Single cells to OM 1, and the first cell of LC(0,1) copied onto the
+       idle LC(0,3).
+     - The copy is dropped and counted as unexpected at LC(0,3), a resync
+       of every port of OM 3 is broadcast, and every port of OM 3 receives
+       cells afterwards.
+   * - ``sram_sbe``
+     - 70% load, and one bit flipped in every row of one bank of IM 0,
+       twenty times.
+     - Every cell is delivered intact, single-bit errors are counted and no
+       uncorrectable word is.
+
+The frozen check follows every resync broadcast of slot ``t``, which takes
+effect at ``S = t + 2``. No cell for a covered port is dispatched in data
+slots ``S+2`` to ``S+4``, and a cell in data slot ``S+1`` must come from a
+regular grant. The bound checkers assert that credits never exceed 8 and
+that no OM pair holds more than 8 cells.
+
+One output stalled under uniform traffic is the ``stall`` test of
+``tb_fabric``.
+
+Mask target
+~~~~~~~~~~~
+
+The mask takes effect at the boundary slot ``S``, two slots after the mask
+broadcast. Throughput is measured over the 64 slots from ``S + 16`` to
+``S + 79``, as the cells whose first egress beat falls in them divided by
+``P`` times 64, and compared with 7/8 of slot capacity.

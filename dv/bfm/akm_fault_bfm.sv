@@ -343,17 +343,18 @@ module akm_fault_bfm
       end
     end
 
-    // a copy of a cell of the source link, beat for beat in the same cycles
+    // the target mirrors the source from the cycle before its cell time, so the copy lines up
+    // with the beats that every sampler sees
     always @(negedge clk) begin
-      if (!in_reset && copy_target == l && copy_source >= 0 && link_side[copy_source].valid &&
-          link_side[copy_source].first && !link_side[l].valid && take(copy_budget)) begin
-        note(FaultLinkCopy, l, int'(link_data[copy_source][TagBit+:32]));
-        for (int b = 0; b < CellBeats; b++) begin
-          if (b > 0) @(negedge clk);
-          data_bad = link_data[copy_source];
-          side_bad = link_side[copy_source];
-          force cm_link[l].data = data_bad;
-          force cm_link[l].side = side_bad;
+      if (!in_reset && copy_target == l && copy_source >= 0 && copy_budget != 0 &&
+          slot_cycle == SlotCycleWidth'((Central + ImToCmOutLatency + SlotCycles - 1) % SlotCycles))
+      begin
+        force cm_link[l].data = link_data[copy_source];
+        force cm_link[l].side = link_side[copy_source];
+        @(negedge clk);
+        if (link_side[copy_source].valid && link_side[copy_source].first && take(copy_budget)) begin
+          note(FaultLinkCopy, l, int'(link_data[copy_source][TagBit+:32]));
+          repeat (CellBeats - 1) @(negedge clk);
         end
         @(posedge clk);
         #0;

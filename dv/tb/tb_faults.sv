@@ -335,7 +335,10 @@ module tb_faults
       if (dut.u_fault_bfm.records[e].kind inside {dut.u_fault_bfm.FaultLinkCrc,
                                                   dut.u_fault_bfm.FaultLinkSource,
                                                   dut.u_fault_bfm.FaultLinkIdle}) begin
-        lost_tags[dut.u_fault_bfm.records[e].tag] = 1;
+        if (!lost_tags.exists(dut.u_fault_bfm.records[e].tag)) begin
+          lost_tags[dut.u_fault_bfm.records[e].tag] = 1;
+          forget(dut.u_fault_bfm.records[e].tag);
+        end
       end
     end
   endfunction
@@ -560,9 +563,20 @@ module tb_faults
     if (seen < least) tb_fail($sformatf("%s %0d, expected at least %0d", what, seen, least));
   endtask
 
+  function automatic int injected_on(int kind, int central);
+    int total;
+    total = 0;
+    foreach (dut.u_fault_bfm.records[e]) begin
+      if (int'(dut.u_fault_bfm.records[e].kind) == kind &&
+          dut.u_fault_bfm.records[e].target / K == central) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
   // cells of every fault that destroys a cell, each logged at its link
   task automatic check_lost_logged(int central);
-    int injected;
     int crc_logged;
     int side_logged;
     int lost_logged;
@@ -574,12 +588,13 @@ module tb_faults
       side_logged += logged(AKM_EV_LINK_SIDEBAND, central * 8 + j);
       lost_logged += logged_lost_cells(central * 8 + j);
     end
-    expect_value("cells with a link crc fault logged as EvLinkCrc", crc_logged,
-                 dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkCrc));
-    expect_value("cells with a sideband fault logged as EvLinkSideband", side_logged,
-                 dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkSource));
-    expect_value("cells of a held link logged as EvLinkLost", lost_logged,
-                 dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkIdle));
+    expect_value($sformatf("cells with a link crc fault on CM %0d logged as EvLinkCrc", central),
+                 crc_logged, injected_on(dut.u_fault_bfm.FaultLinkCrc, central));
+    expect_value($sformatf("cells with a sideband fault on CM %0d logged as EvLinkSideband",
+                           central), side_logged,
+                 injected_on(dut.u_fault_bfm.FaultLinkSource, central));
+    expect_value($sformatf("cells of a held output of CM %0d logged as EvLinkLost", central),
+                 lost_logged, injected_on(dut.u_fault_bfm.FaultLinkIdle, central));
   endtask
 
   task automatic finish(int timeout_cycles);
@@ -743,7 +758,10 @@ module tb_faults
     window_start = first_cycle;
     window_end = first_cycle + longint'(SlotsMeasured) * SlotCycles;
     window_cells = 0;
-    while (cycle < window_end + 4 * SlotCycles) wait_cycles(SlotCycles);
+    while (cycle < window_end + 4 * SlotCycles) begin
+      wait_cycles(SlotCycles);
+      collect_log();
+    end
     figure = real'(window_cells) / (real'(P) * SlotsMeasured);
     $display({"tb: %s: boundary slot %0d, window slots %0d to %0d, %0d cells, ",
               "throughput %0.4f of slot capacity, offered %0.2f, target %0.4f"}, label, boundary,
@@ -782,7 +800,7 @@ module tb_faults
     dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (central * K), -1);
     for (int s = 0; s < 200 && mask_slots.size() == masks_before; s++) begin
       wait_slots(1);
-      if (s % 4 == 3) collect_log();
+      collect_log();
     end
     dut.u_fault_bfm.disarm();
     if (mask_slots.size() == masks_before) begin
