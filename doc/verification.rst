@@ -1137,3 +1137,28 @@ The mask takes effect at the boundary slot ``S``, two slots after the mask
 broadcast. Throughput is measured over the 64 slots from ``S + 16`` to
 ``S + 79``, as the cells whose first egress beat falls in them divided by
 ``P`` times 64, and compared with 7/8 of slot capacity.
+
+.. list-table:: ``mask_target``, ``N = M = K = 4``, CRRD, seed 1
+   :header-rows: 1
+
+   * - mask
+     - boundary to measured window
+     - delivered
+     - target
+   * - software
+     - 16 slots, then 64 slots
+     - 58.98% of slot capacity
+     - 87.5%, not met
+   * - automatic, ``LINK_THRESHOLD`` 8
+     - 16 slots, then 64 slots
+     - 44.92% of slot capacity
+     - 87.5%, not met
+
+The figures were measured with::
+
+  tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=4 --param M=4 --param K=4 --param Scheme=0 --plusarg test=mask_target --seed 1
+
+At 80% offered load the delivered throughput cannot reach 7/8 of slot
+capacity, and at ``N = M = K = 4`` one masked CM leaves 3/4 of it. The run
+also lost 20 events to a full error log, so 8 of the 28 corrupted cells
+have no ``EvLinkCrc`` entry. The full-size run has not been made.
