@@ -47,6 +47,7 @@ package akm_scoreboard_pkg;
     longint         latency_worst;
     longint         latency_sum;
     bit             allow_limit_drops;
+    bit             exact_limit_drops;
     bit             show_errors;
 
     function new(int n_ports_per_module, int modules);
@@ -63,6 +64,7 @@ package akm_scoreboard_pkg;
       errors = 0;
       next_tag = 1;
       allow_limit_drops = 0;
+      exact_limit_drops = 1;
       show_errors = 1;
       clear_counts();
       delivered = 0;
@@ -174,6 +176,23 @@ package akm_scoreboard_pkg;
       voq_queue[key].insert(position, entry);
     endfunction
 
+    // the oldest waiting cell of ingress port (im, port) was dropped at the VOQ limit
+    function void limit_drop(int im, int port);
+      int ingress_port;
+      akm_cell_record record;
+      ingress_port = im * n + port;
+      if (pending[ingress_port].size() == 0) begin
+        fail($sformatf("limit drop on port %0d with no waiting cell", ingress_port));
+        return;
+      end
+      record = records[pending[ingress_port].pop_front()];
+      if (!allow_limit_drops) begin
+        fail($sformatf(
+             "port %0d cell tag %0d dropped at the VOQ limit", ingress_port, record.item.tag));
+      end
+      drop(record, DropLimit);
+    endfunction
+
     // admission of ingress port (im, port) into voq in a cycle with the given slot cycle
     function void admit(int im, int port, int voq, longint cycle, int slot_cycle);
       int ingress_port;
@@ -190,7 +209,7 @@ package akm_scoreboard_pkg;
         tag = pending[ingress_port].pop_front();
         record = records[tag];
         if (record.voq == voq) break;
-        if (!allow_limit_drops) begin
+        if (!allow_limit_drops || exact_limit_drops) begin
           fail($sformatf(
                "port %0d cell tag %0d for voq %0d skipped, admission was for voq %0d",
                ingress_port,
@@ -242,7 +261,7 @@ package akm_scoreboard_pkg;
              rx.egress_port
              ));
       end
-      if (allow_limit_drops) realign(record);
+      if (allow_limit_drops && !exact_limit_drops) realign(record);
       if (record.state != StateAdmitted) begin
         fail($sformatf(
              "egress port %0d cell tag %0d delivered in state %s",
@@ -389,7 +408,7 @@ package akm_scoreboard_pkg;
     function void final_check();
       foreach (pending[p]) begin
         for (int e = 0; e < pending[p].size(); e++) begin
-          if (allow_limit_drops) begin
+          if (allow_limit_drops && !exact_limit_drops) begin
             drop(records[pending[p][e]], DropLimit);
           end else begin
             fail($sformatf("port %0d cell tag %0d never admitted", p, pending[p][e]));

@@ -147,6 +147,7 @@ module tb_fabric
 
   // internal names the testbench watches
   logic        [K-1:0][             N-1:0]               admit_valid;
+  logic        [K-1:0][             N-1:0]               limit_valid;
   logic        [K-1:0][             N-1:0][VoqWidth-1:0] admit_voq;
   logic        [K-1:0][             M-1:0]               read_request;
   logic        [K-1:0][             M-1:0][VoqWidth-1:0] read_queue;
@@ -157,6 +158,8 @@ module tb_fabric
     assign im_slot_cycle[i] = dut.g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
     for (genvar h = 0; h < N; h++) begin : g_admit
       assign admit_valid[i][h] = dut.g_im[i].u_input_module.admit_port[h].valid;
+      assign limit_valid[i][h] =
+          dut.g_im[i].u_input_module.g_ingress[h].u_ingress_port.limit_drop;
       assign admit_voq[i][h]   = dut.g_im[i].u_input_module.admit_port[h].voq;
     end
     for (genvar r = 0; r < M; r++) begin : g_read
@@ -218,6 +221,7 @@ module tb_fabric
     if (!internal_reset) begin
       for (int i = 0; i < K; i++) begin
         for (int h = 0; h < N; h++) begin
+          if (limit_valid[i][h]) scoreboard.limit_drop(i, h);
           if (admit_valid[i][h]) begin
             scoreboard.admit(i, h, int'(admit_voq[i][h]), cycle, int'(im_slot_cycle[i]));
           end
