@@ -254,6 +254,47 @@ module akm_fabric_checker
     return h * K + j;
   endfunction
 
+  // a pair is under resynchronization from the broadcast that covers its port until two
+  // cycles after the reply of the port's newest epoch, and the sum need not hold then
+  logic [P-1:0][EpochWidth-1:0] resync_epoch;
+  logic [P-1:0][K-1:0]          resync_active;
+  int                           resync_release [P][K];
+
+  function automatic bit resync_covers(int p);
+    case (control.ctrl.resync_scope)
+      ResyncPort:   return p == int'(control.ctrl.resync_index);
+      ResyncModule: return p / N == int'(control.ctrl.resync_index);
+      ResyncAll:    return 1'b1;
+      default:      return 1'b0;
+    endcase
+  endfunction
+
+  always @(negedge clk) begin
+    if (in_reset) begin
+      resync_epoch  <= '0;
+      resync_active <= '0;
+      foreach (resync_release[p, i]) resync_release[p][i] = 0;
+    end else begin
+      for (int p = 0; p < P; p++) begin
+        for (int i = 0; i < K; i++) begin
+          if (resync_release[p][i] > 0) begin
+            resync_release[p][i]--;
+            if (resync_release[p][i] == 0) resync_active[p][i] <= 1'b0;
+          end
+        end
+        if (message[p].valid && message[p].reply && int'(message[p].source) < K
+            && message[p].epoch == resync_epoch[p]) begin
+          resync_release[p][int'(message[p].source)] = 2;
+        end
+        if (control.ctrl.resync_update && resync_covers(p)) begin
+          resync_epoch[p] <= resync_epoch[p] + 1'b1;
+          resync_active[p] <= '1;
+          for (int i = 0; i < K; i++) resync_release[p][i] = 0;
+        end
+      end
+    end
+  end
+
   // credits held, in flight (reserved, granted, on a link, waiting in the om or on the bus)
   // and om occupancy add up to the reservation of every pair
   function automatic void check_credits();
@@ -279,7 +320,7 @@ module akm_fabric_checker
           int v;
           int on_bus;
           int sum;
-          if (unresolved[i][j]) continue;
+          if (unresolved[i][j] || resync_active[p][i]) continue;
           v = voq_of(j, h);
           on_bus = bus_previous[i][p];
           if (message[p].valid && !message[p].reply && int'(message[p].source) == i) begin
