@@ -132,10 +132,11 @@ port, so the epochs agree without being sent.
      -
    * - ``S+3``
      -
-     - Every cell granted before the freeze has landed. In cycle 0 the OM
-       takes a snapshot of the occupancy of every pair of the port, discards
-       the port's unsent credits, advances the port's epoch, and sends one
-       reply per IM on the port's credit bus. Later credits carry the new
+     - Every cell granted before the freeze has landed, and every lost cell
+       of those data slots has been found. In cycle 5 the OM takes a snapshot
+       of the occupancy of every pair of the port, discards the port's unsent
+       credits, advances the port's epoch, and sends one reply per IM on the
+       port's credit bus, in ascending IM order. Later credits carry the new
        epoch.
    * - reply
      - On a reply of its current epoch the IM sets the VOQ's credits to 8
@@ -152,7 +153,12 @@ resynchronization of a port that is already being resynchronized restarts it.
 
 The Murphi model of the credit protocol (see the model checking document)
 settled the snapshot's wait, the discarding of unsent credits and the
-minimum timeout.
+minimum timeout. The snapshot waits until cycle 5 rather than cycle 0 of slot
+``S+3`` because a link receiver reports the lost cells of data slot ``S+1``
+one per cycle, and the last of them can come as late as cycle 4 of slot
+``S+3``.
+A snapshot taken earlier would return such a credit twice, once in the reply
+and once as a credit of the new epoch.
 
 Starvation watchdog
 -------------------

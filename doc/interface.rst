@@ -226,7 +226,9 @@ Outcomes where requests meet
    * - Several open grants reach one IM in one slot
      - They are resolved in ascending CM index, each taking a different VOQ.
    * - A credit message for a VOQ during its resynchronization
-     - Resynchronization is not built yet. Credits are always counted.
+     - Ignored while the VOQ is frozen, and after the unfreeze unless it
+       carries the port's current epoch. The reply of the current epoch sets
+       the credits, as the faults document describes.
    * - A pointer write through the registers while the scheduler runs
      - Refused with ``PSLVERR``, and the pointer is unchanged. A pointer write
        is accepted only after the scheduler has been disabled across two slot
@@ -239,111 +241,14 @@ Registers
 ---------
 
 The register block is an APB4 completer on ``clk``. Plain registers answer
-with zero wait states. Reads and writes of ``IND_DATA`` add wait states until
-the addressed unit answers. ``pstrb`` and ``pprot`` are ignored, so every
-write is a whole-word write. An access to an unmapped address completes with
-``PSLVERR``. The register header ``sw/akm_regs.h`` gives every address and
-field.
-
-.. list-table::
-   :header-rows: 1
-
-   * - address
-     - name
-     - access
-     - reset
-     - fields
-   * - 0x000
-     - ``ID``
-     - RO
-     - 0x414B4D01
-     - Block identifier.
-   * - 0x004
-     - ``BUILD``
-     - RO
-     - build
-     - [3:0] ``N``, [7:4] ``M``, [11:8] ``K``, [13:12] scheme.
-   * - 0x008
-     - ``CTRL``
-     - RW
-     - 0x31
-     - [0] scheduler enable, [5:4] iterations minus one. A change takes effect
-       at the next slot.
-   * - 0x00C
-     - ``STATUS``
-     - RO
-     - 0
-     - [0] drained: the scheduler has been disabled across two slot
-       boundaries.
-   * - 0x010
-     - ``VOQ_LIMIT``
-     - RW
-     - 128
-     - [9:0] per-VOQ occupancy limit.
-   * - 0x020
-     - ``IND_ADDR``
-     - RW
-     - 0
-     - [15:0] indirect address.
-   * - 0x024
-     - ``IND_DATA``
-     - RW
-     - 
-     - A read returns the indirect item at ``IND_ADDR``, a write writes it.
-       ``PSLVERR`` if the item refuses the access or nothing answers within
-       8 cycles.
-   * - 0x030
-     - ``IRQ_STATUS``
-     - W1C
-     - 0
-     - [0] an error event was logged.
-   * - 0x034
-     - ``IRQ_ENABLE``
-     - RW
-     - 0
-     - Enables of the ``IRQ_STATUS`` bits.
-
-Indirect items
---------------
-
-Bits 15:12 of the indirect address select a space. Counters are 32 bits
-wide, wrap, and are not cleared by a read.
-
-.. list-table::
-   :header-rows: 1
-
-   * - space
-     - address bits 11:0
-     - items
-   * - 1, ingress
-     - [11:6] ingress port ``p``, [5:0] item
-     - 0 accepted cells, 1 framing drops, 2 header parity drops, 3 CRC drops,
-       4 destination drops, 5 VOQ limit drops.
-   * - 2, egress
-     - [11:6] egress port ``p``, [5:0] item
-     - 0 cells sent, 1 cells sent with ``tuser``, 2 bad cells discarded
-       before leaving.
-   * - 3, IM buffer
-     - [11:8] IM, [3:0] item
-     - 0 corrected single-bit errors, 1 uncorrectable words, 2 leak events.
-   * - 4, OM buffer
-     - [11:8] OM, [3:0] item
-     - As space 3.
-   * - 5, VOQ
-     - [11:8] IM ``i``, [7:6] kind, [5:0] VOQ ``v``
-     - Kind 0 occupancy, 1 credits, 2 cells in flight. Read only.
-   * - 6, matcher pointers
-     - [11:8] IM ``i``, [7:6] kind, [5:0] index
-     - Kind 0 P_L(i,r) in CRRD or P_ML(i,r) in CMSD, index ``r``. Kind 1
-       P_V(i,v), index ``v``. Kind 2 P_SL(i,j,r), index ``j*8 + r``.
-   * - 7, central pointers
-     - [11:8] CM ``r``, [2:0] OM ``j``
-     - P_C(r,j).
-   * - 9, fault manager
-     - [11:8] 0, [3:0] item
-     - 0 request parity errors, 1 grant parity errors, 2 accept parity
-       errors, 3 accept mismatches, 4 notice errors, 5 credit parity errors,
-       6 events lost to overflow.
+with zero wait states, and reads and writes of ``IND_DATA`` add wait states
+until the addressed unit answers. ``pstrb`` and ``pprot`` are ignored, so
+every write is a whole-word write, and an access to an unmapped address
+completes with ``PSLVERR``. The register map, every field, the indirect spaces
+(counters, error log, link error counts and arbiter pointers) and the outcome
+of every kind of access are given in the register reference (``registers.rst``),
+which is part of this specification. The C header ``sw/akm_regs.h`` gives the
+same addresses and fields, and the testbenches take their addresses from it.
 
 Reset
 -----
