@@ -16,6 +16,7 @@ module akm_event_merge
   event_t [    Sources-1:0] arrive_info;
   logic   [    Sources-1:0] held;
   event_t [    Sources-1:0] held_info;
+  event_t                   take_info;
   logic   [    Sources-1:0] take;
   logic                     take_valid;
   logic   [SourceWidth-1:0] take_index;
@@ -56,6 +57,16 @@ module akm_event_merge
     end
   end
 
+  // the grant is one-hot, so an or of the taken entries selects one
+  always_comb begin
+    take_info = '0;
+    for (int source = 0; source < Sources; source++) begin
+      if (take[source]) begin
+        take_info = take_info | held_info[source];
+      end
+    end
+  end
+
   // event payload
   always_ff @(posedge clk) begin
     for (int source = 0; source < Sources; source++) begin
@@ -63,7 +74,7 @@ module akm_event_merge
         held_info[source] <= arrive_info[source];
       end
     end
-    merged.event_info <= take_valid ? held_info[take_index] : '0;
+    merged.event_info <= take_info;
   end
 
 endmodule
