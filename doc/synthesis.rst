@@ -59,37 +59,54 @@ checked after layout by ``make pnr``.
 Results
 -------
 
-The whole CRRD build was run once. Its netlist has 4,887,319 cells, of which
-923,344 are flops, and 512 RAM macros (256 of 256x256 and 256 of 256x32).
+The whole CRRD and CRRD-OG builds were run once each. Every build has 512 RAM
+macros (256 of 256x256 and 256 of 256x32).
 
-.. list-table:: Whole build, ``make synth-crrd``
+.. list-table:: Whole builds, ``make synth-crrd`` and ``make synth-crrd_og``
    :header-rows: 1
 
    * - module
      - instances
-     - cells each
-     - flops each
+     - cells each, CRRD
+     - cells each, CRRD-OG
+     - flops each, CRRD
+     - flops each, CRRD-OG
      - macros each
    * - ``akm_input_module``
      - 8
      - 298,589 to 301,263
+     - 305,146 to 308,092
      - 55,761 to 55,762
+     - 56,338 to 56,339
      - 32
    * - ``akm_central_module``
      - 8
      - 16,298 to 16,356
+     - 17,206 to 17,273
      - 3,061
+     - 3,174
      - 0
    * - ``akm_output_module``
      - 8
      - 292,245 to 294,303
+     - 292,372 to 294,285
+     - 56,219 to 56,257
      - 56,219 to 56,257
      - 32
    * - ``akm_fabric`` (CSR, fault manager, reset)
      - 1
      - 10,634
+     - 10,514
+     - 2,898
      - 2,898
      - 0
+   * - total
+     -
+     - 4,887,319
+     - 4,948,550
+     - 923,344
+     - 928,864
+     - 512
 
 .. list-table:: Setup slack at the slow corner
    :header-rows: 1
@@ -110,9 +127,12 @@ The whole CRRD build was run once. Its netlist has 4,887,319 cells, of which
      - not run
      -
    * - ``make synth-crrd_og``
-     - not run
-     - not run
-     -
+     - -34 ps
+     - -331 ps
+     - Estimate: the synchronized reset from ``akm_reset_sync`` to the reset
+       input of OM(0), then 7 ps on links between the input and central
+       modules. Unbuffered: slot timer of a link receiver to the bank
+       addresses of the OM buffer.
 
 The units alone (``make synth-units``) give the slacks below. At their own
 ports they see the fabric's 750 ps input and output delays, where the whole
@@ -201,6 +221,10 @@ costs 400 to 500 ps. The layout estimate buffers these nets.
 Known timing risks
 ------------------
 
+* The synchronized reset leaves ``akm_reset_sync`` and reaches every unit
+  in the same cycle, across the die. The CRRD-OG build misses by 34 ps on
+  it by the layout estimate. A register stage per module, which keeps the
+  stage count equal for every unit, would remove it.
 * The admission check of the input module runs in one cycle from the VOQ
   limit and the occupancy counters, through the 64-entry blocked vector and
   the selection in each ingress port, to the occupancy update. The whole
@@ -249,14 +273,13 @@ per ingress port, 16 beats per egress port).
 Not run
 -------
 
-* ``make synth-cmsd`` and ``make synth-crrd_og`` have not completed. One run
-  was stopped by the operating system when the machine ran out of memory
-  while other jobs shared it. Their units alone were run.
-* The figures above were taken before the out-of-range reads of the event
-  merge and fault manager were fixed, and before the occupancy and
-  reservation updates of the input module were reordered to subtract the
-  early terms first. The reordering lies on the admission path and has not
-  yet been measured by ``make synth``.
+* ``make synth-cmsd`` has not completed. Its run was stopped by the
+  operating system when the machine ran out of memory while other jobs
+  shared it, and a second run was cut short. Its units alone were run.
+* The CRRD build and the units were synthesized before the out-of-range
+  reads of the event merge and fault manager were fixed, and before the
+  occupancy and reservation updates of the input module were reordered to
+  subtract the early terms first. The CRRD-OG build includes both changes.
 * Input modules other than IM(0) were synthesized alone only inside the
   whole build. They differ only in constants.
 * Hold is not timed here.
