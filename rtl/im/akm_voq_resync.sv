@@ -33,6 +33,8 @@ module akm_voq_resync
   logic [            Queues-1:0]                         cover_update;
   logic [            Queues-1:0]                         freeze_staged;
   logic [            Queues-1:0]                         freeze_now;
+  logic [            Queues-1:0][        EpochWidth-1:0] steps_staged;
+  logic [            Queues-1:0][        EpochWidth-1:0] steps_next;
   logic [            Queues-1:0][        EpochWidth-1:0] epoch;
   logic [            Queues-1:0][ResyncTimeoutWidth-1:0] frozen_slots;
   logic [ResyncTimeoutWidth-1:0]                         timeout_limit;
@@ -51,15 +53,26 @@ module akm_voq_resync
   end
 
   // an update of slot t is staged at the end of slot t and applied at the end of slot t+1
+  // the epoch advances once for every update, so several updates of one slot add up,
+  // as they do in the output modules
   always_ff @(posedge clk) begin
     if (rst) begin
       freeze_staged <= '0;
       freeze_next   <= '0;
+      steps_staged  <= '0;
+      steps_next    <= '0;
     end else if (slot_last) begin
       freeze_staged <= '0;
       freeze_next   <= freeze_staged | cover_update;
+      steps_staged  <= '0;
+      for (int v = 0; v < Queues; v++) begin
+        steps_next[v] <= steps_staged[v] + EpochWidth'(cover_update[v]);
+      end
     end else begin
       freeze_staged <= freeze_staged | cover_update;
+      for (int v = 0; v < Queues; v++) begin
+        steps_staged[v] <= steps_staged[v] + EpochWidth'(cover_update[v]);
+      end
     end
   end
 
@@ -95,7 +108,7 @@ module akm_voq_resync
 
         if (freeze_now[v]) begin
           voq_frozen[v] <= 1'b1;
-          epoch[v]      <= epoch[v] + EpochWidth'(1);
+          epoch[v]      <= epoch[v] + steps_next[v];
         end else if (reply_apply[v]) begin
           voq_frozen[v] <= 1'b0;
         end
