@@ -136,8 +136,9 @@ port, so the epochs agree without being sent.
        of those data slots has been found. In cycle 5 the OM takes a snapshot
        of the occupancy of every pair of the port, discards the port's unsent
        credits, advances the port's epoch, and sends one reply per IM on the
-       port's credit bus, in ascending IM order. Later credits carry the new
-       epoch.
+       port's credit bus, in ascending IM order. Credits resume one cycle
+       after the last reply, because an IM applies a reply in the cycle after
+       it arrives, and carry the new epoch.
    * - reply
      - On a reply of its current epoch the IM sets the VOQ's credits to 8
        minus the reply's count and unfreezes it. A reply of another epoch is

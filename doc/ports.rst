@@ -457,8 +457,10 @@ advances its epoch by the number of broadcasts of slot ``t``, copies
 same cycle it registers the reply of IM 0 instead of a credit, and in the
 following ``K - 1`` cycles the replies of IMs 1 to ``K - 1``, each with
 ``valid = 1``, ``reply = 1``, ``source = i``, the new epoch, the snapshot
-count and even parity. The round robin of credits resumes after the last
-reply, and every later credit carries the new epoch. The reply of IM ``i`` is
+count and even parity. The round robin of credits resumes one cycle after the
+last reply, because an IM applies a reply in the cycle after it takes it and
+would otherwise ignore a credit of its own VOQ right behind the reply. Every
+later credit carries the new epoch. The reply of IM ``i`` is
 therefore on ``credit[h]`` in cycle ``8(S + 3) + 6 + i``.
 
 The snapshot waits until cycle 5 because of lost credits. The last cells of

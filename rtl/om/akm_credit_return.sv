@@ -128,6 +128,7 @@ module akm_credit_return
   logic           [Ports-1:0][   EpochWidth-1:0]                  snapshot_epoch;
   logic           [Ports-1:0][      Modules-1:0][CreditWidth-1:0] reply_count;
   logic           [Ports-1:0]                                     reply_active;
+  logic           [Ports-1:0]                                     reply_gap;
   logic           [Ports-1:0][  SourceWidth-1:0]                  reply_source;
 
   always_comb begin
@@ -167,10 +168,15 @@ module akm_credit_return
   always_ff @(posedge clk) begin
     if (rst) begin
       reply_active <= '0;
+      reply_gap    <= '0;
       reply_source <= '0;
       reply_count  <= '0;
     end else begin
       for (int port = 0; port < Ports; port++) begin
+        // an IM applies its reply one cycle after it arrives, so the last IM could
+        // otherwise lose a credit sent right behind its reply
+        reply_gap[port] <= (snapshot[port] && (Modules == 1))
+            || (reply_active[port] && (int'(reply_source[port]) == Modules - 1));
         if (snapshot[port]) begin
           reply_active[port] <= (Modules > 1);
           reply_source[port] <= SourceWidth'(1);
@@ -208,7 +214,8 @@ module akm_credit_return
     );
 
     // replies hold the bus until every IM has its own
-    assign send_credit[port] = send_valid[port] && !snapshot[port] && !reply_active[port];
+    assign send_credit[port] = send_valid[port] && !snapshot[port] && !reply_active[port]
+        && !reply_gap[port];
 
     credit_msg_t message;
 
