@@ -254,11 +254,24 @@ module akm_fabric_checker
     return h * K + j;
   endfunction
 
-  // a pair is under resynchronization from the broadcast that covers its port until two
-  // cycles after the reply of the port's newest epoch, and the sum need not hold then
+  // a pair is under resynchronization from a bad credit message or the broadcast that
+  // covers its port until two cycles after the reply of the port's newest epoch, and the
+  // sum need not hold then
   logic [P-1:0][EpochWidth-1:0] resync_epoch;
   logic [P-1:0][K-1:0]          resync_active;
   int                           resync_release [P][K];
+
+  // the IMs take credit messages at the rising edge, which is where corruption shows
+  credit_msg_t [P-1:0] message_at_edge;
+  logic        [P-1:0] bad_message_seen;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      message_at_edge[p]  <= message[p];
+      bad_message_seen[p] <= message[p].valid
+          && (credit_parity(message[p]) != message[p].parity);
+    end
+  end
 
   function automatic bit resync_covers(int p);
     case (control.ctrl.resync_scope)
@@ -282,9 +295,15 @@ module akm_fabric_checker
             if (resync_release[p][i] == 0) resync_active[p][i] <= 1'b0;
           end
         end
-        if (message[p].valid && message[p].reply && int'(message[p].source) < K
-            && message[p].epoch == resync_epoch[p]) begin
-          resync_release[p][int'(message[p].source)] = 2;
+        if (message_at_edge[p].valid && message_at_edge[p].reply && !bad_message_seen[p]
+            && int'(message_at_edge[p].source) < K
+            && message_at_edge[p].epoch == resync_epoch[p]) begin
+          resync_release[p][int'(message_at_edge[p].source)] = 2;
+        end
+        // a message with bad parity is lost and starts a resynchronization of its port
+        if (bad_message_seen[p]) begin
+          resync_active[p] <= '1;
+          for (int i = 0; i < K; i++) resync_release[p][i] = 0;
         end
         if (control.ctrl.resync_update && resync_covers(p)) begin
           resync_epoch[p] <= resync_epoch[p] + 1'b1;
