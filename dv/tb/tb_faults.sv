@@ -306,6 +306,9 @@ module tb_faults
   longint        window_cells;
   int            tb_errors;
 
+  // tests that check that every event was logged fail on a log overflow
+  bit            require_full_log = 1;
+
   initial begin
     scoreboard = new(N, K);
     window_start = -1;
@@ -532,7 +535,9 @@ module tb_faults
     end
     if (count != 0) ind_write(fault_address(AKM_FAULT_LOG, AKM_LOG_POP), count);
     ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_OVERFLOW), overflow);
-    if (overflow != 0) tb_fail($sformatf("error log overflowed %0d times", overflow));
+    if (overflow != 0 && require_full_log) begin
+      tb_fail($sformatf("error log overflowed %0d times", overflow));
+    end
   endtask
 
   function automatic int logged(int code, int location = -1);
@@ -876,6 +881,8 @@ module tb_faults
   task automatic test_resync_race();
     int port;
     int resumed;
+    // the hot port's VOQ limit drops are logged too and can fill the log
+    require_full_log = 0;
     scoreboard.allow_limit_drops = 1;
     set_sinks(ReadyRandom, 90);
     hot_port = int'($urandom_range(P - 1));
@@ -954,6 +961,8 @@ module tb_faults
   task automatic test_r3_og_frozen();
     int port;
     int open_taken;
+    // the hot port's VOQ limit drops are logged too and can fill the log
+    require_full_log = 0;
     scoreboard.allow_limit_drops = 1;
     if (Scheme != 2) tb_fail("r3_og_frozen needs the CRRD-OG build");
     set_sinks(ReadyRandom, 95);
