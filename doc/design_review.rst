@@ -26,51 +26,54 @@ of the last ``make test``.
      - An admitted cell reserves a row in each lane until written, so its
        write is never deferred. Cells that cannot be admitted wait uncounted
        in staging. Open grants use the slot sample.
-     - Top-level test ``fill`` (IM filled by stalled outputs), the empty-read
-       assertion of the cell buffer checker, and the zero-load latency test
-       ``single``.
-     - see known issues
+     - Top-level test ``top_fill`` (IM filled by stalled outputs), the
+       empty-read assertion of the cell buffer checker, the buffer unit tests
+       ``lanes_full`` and ``reserve_exhaust``, and the zero-load latency test
+       ``top_single_8``.
+     - exists, passes
    * - R2
      - CRRD-OG: holding back a cell for every concurrently requesting VOQ left
        the open grant of the reference's figures 8 and 9 unused.
      - serious
      - An open grant has priority, and a concurrent phase-1 match whose VOQ is
        left without a cell or credit is dropped at the slot's last cycle.
-     - CRRD-OG worked example at n=m=k=3 and random CRRD-OG traffic against
-       the transaction model.
-     - not built yet
+     - ``ex_crrd_og_example`` (figures 8 and 9 at n=m=k=3) and
+       ``top_uniform_crrd_og`` against the transaction model.
+     - exists, passes
    * - R3
      - CRRD-OG during a resync: a frozen VOQ took an open grant whose cell
        landed after the snapshot, giving the pair 9 credits.
      - serious
      - A frozen VOQ takes no open grant.
-     - Resync under CRRD-OG load, with the credit assertions.
-     - not built yet
+     - ``fault_r3_og_frozen``: resync under CRRD-OG load with open grants on
+       the frozen port, with the credit assertions.
+     - exists, passes
    * - R4
      - One port sending rare bad CRCs made every CM cross its error
        threshold, and the fabric masked itself to zero capacity.
      - serious
      - CRC checked at ingress, poisoned cells not charged to a CM, and
        automatic masking stopped at a register limit.
-     - Top-level test ``errors`` (bad CRC at ingress counted at the port);
-       the two-CM masking test.
-     - partly built
+     - ``top_errors_4`` (bad CRC at ingress counted at the port) and
+       ``fault_r4_two_cms`` (errors on two CMs mask only one).
+     - exists, passes
    * - R5
      - A CM that corrupted a sideband source bit or stopped driving valid
        made cells vanish or be credited to the wrong pair, silently.
      - serious
      - Dispatch notices from every IM to every OM. The OM detects lost and
        unexpected cells, logs them, charges the CM and returns the credit.
-     - Fault-injection tests with a sideband flip and an idle CM output.
-     - not built yet
+     - ``fault_r5_sideband`` and ``fault_r5_idle``.
+     - exists, passes
    * - R6
      - A pointer write raced the pipeline's boundary update and the preloaded
        state was lost.
      - minor
      - Pointer writes are accepted only after the scheduler reports itself
        drained. An early write is refused with ``PSLVERR``.
-     - Register test of an early and a drained pointer write.
-     - not built yet
+     - ``ex_pointer_access_crrd`` and ``ex_pointer_access_cmsd``, and the
+       matcher unit tests ``matcher_*_pointer_access``.
+     - exists, passes
    * - R7
      - The credit invariant left out credits reserved by phase-1 matches, so
        its checker fired on the first cell.
@@ -78,88 +81,93 @@ of the last ``make test``.
      - Reserved credits count as credits in flight.
      - Credit invariant assertion of the top-level checker, in every
        top-level test.
-     - see known issues
+     - exists, passes in every top-level test outside a resynchronization
    * - R8
      - An old-epoch reply unfroze an IM, a short resync timeout restarted
        forever, and a masked CM's counts were never cleared.
      - minor
      - Unfreeze on a reply of the current epoch only, a minimum timeout, and
        unmasking clears the CM's counts.
-     - Resync tests and the credit protocol model (``make model``).
-     - not built yet
+     - ``fault_resync_parity`` (corrupted credit and reply, timeout restart),
+       the credit protocol model (``make model``), and ``fault_mask_in_flight``
+       (mask and unmask). A remask test does not exist yet.
+     - exists, passes (the remask test does not exist yet)
    * - R9
      - Three builds of 22,000 slots at 64 ports might take 15 to 45 minutes
        in simulation.
      - serious unless measured
      - Measure the simulator's speed first, run the builds in parallel, and
        compute CRCs in the testbench rather than calling out per cell.
-     - Simulator speed and CI run time in the README.
-     - see known issues
+     - Simulator speed (about 1,300 cycles per second on the 64-port top) and
+       CI run time in the README.
+     - measured, see the known issues
    * - R10
      - List state needs a read and a write every cycle and was missing from
        the storage count. The 16-port layout build is far over 40,000 cells.
      - minor
      - List state in flops and counted. The layout may run unit by unit.
      - ``make synth`` cell and flop counts, ``make pnr``.
-     - not run yet
+     - run once, missed by a few tens of picoseconds, see the known issues
    * - R11
      - Eligibility computed in the cycle of the 64-input grant left no
        timing margin.
      - minor
      - Eligibility is registered at the previous slot's last cycle.
      - ``make synth`` timing of the full build.
-     - not run yet
+     - run once, missed by a few tens of picoseconds, see the known issues
    * - R12
      - Switching every crossbar at the global slot boundary cut cells, since
        CM(r)'s cells cross it.
      - minor
      - Each CM switches at its own phase and holds the next configuration.
-     - Random full-rate traffic with a new configuration every slot.
-     - see known issues
+     - Random 64-port traffic with a new configuration every slot
+       (``top_throughput_*``, ``top_single_8``) with the crossbar checker.
+     - exists, passes
    * - R13
      - With the one-slot pointer lag the reference's examples reproduce only
        from suitable initial states.
      - note
      - The directed tests preload the pointers and say so.
-     - The three worked-example tests at n=m=k=3.
-     - not built yet
+     - ``ex_crrd_example``, ``ex_cmsd_example``, ``ex_crrd_og_example`` and
+       the matcher unit tests ``matcher_*_example``.
+     - exists, passes
    * - R14
      - No throughput figure existed for the one-slot pointer lag.
      - note
      - The transaction model runs alone at 95% load for all three schemes.
      - Model-only throughput runs, results in the verification document.
-     - see verification document
+     - run: CRRD 71.8%, CMSD 77.0%, CRRD-OG 95.0%
    * - C1
      - A CM whose grants all have bad parity (or are stuck at zero) is never
        masked. Its VOQ keeps matching the same link and losing.
      - serious
      - Bad-parity grants seen by an IM and regular grants without an accept
        count towards the CM's masking threshold.
-     - Fault test with corrupted grants from one CM.
-     - not built yet
+     - ``fault_c1_bad_grants``.
+     - exists, passes
    * - C2
      - Returning a credit for a cell without a notice creates a ninth credit
        when a CM duplicates a cell, so an OM can overflow.
      - serious
      - No credit for a cell without a good notice. The cell is dropped and a
        credit resync of every port of that OM starts.
-     - Fault test with a duplicated cell on an idle CM output.
-     - credit part built, resync not built yet
+     - ``fault_c2_unexpected``.
+     - exists, passes
    * - C3
      - CRRD-OG: with two admitted cells staged in one port, an open grant
        could read the second one before its write started.
      - serious
      - A port admits its next cell only once the previous cell's write has
        started, and open grants take only cells of the slot sample.
-     - CRRD-OG random traffic with back-to-back cells on every port,
-       and the empty-read assertion.
-     - not built yet
+     - ``top_uniform_crrd_og`` and ``top_throughput_crrd_og`` with
+       back-to-back cells on every port, and the empty-read assertion.
+     - exists, passes
    * - C4
      - Stalled outputs under uniform load fill the shared input buffer and
        stop traffic to every other output. The VOQ limit had no reset value.
      - serious
      - A VOQ is also blocked when it holds as many cells as the fuller lane
        has free rows. ``VOQ_LIMIT`` resets to 128.
-     - Top-level test ``stall`` (one stalled output while the others run) and
-       a test with eight stalled outputs.
-     - see known issues
+     - ``top_stall`` (one stalled output while the others run) and
+       ``top_fill`` (half of the outputs stalled).
+     - exists, passes
