@@ -290,10 +290,13 @@ source model to its egress port, or to the reason it was dropped.
   CRC or destination drop when it carries that fault. Otherwise it waits for
   its admission.
 * An admission seen on ``admit_port[h]`` of IM ``i`` takes the oldest waiting
-  cell of that port for the admitted VOQ. Waiting cells of the port ahead of
-  it are VOQ limit drops, which only the tests that can fill a VOQ or a
-  buffer allow. The cell enters its VOQ in the order of its buffer write,
-  which starts at the port's next beat-0 cycle after the admission.
+  cell of that port, which must be for the admitted VOQ. A VOQ limit drop,
+  seen on the ingress port's drop decision
+  (``g_ingress[h].u_ingress_port.limit_drop`` of IM ``i``), takes the oldest
+  waiting cell of that port as dropped. Only the tests that can fill a VOQ or
+  a buffer allow limit drops. The cell enters its VOQ in the order of its
+  buffer write, which starts at the port's next beat-0 cycle after the
+  admission.
 * A delivered cell must be known by its tag, equal the cell sent in all 256
   bytes, leave on the egress port of its header with 8 beats and without
   ``tuser``, and be the oldest cell of its VOQ.
@@ -302,11 +305,12 @@ source model to its egress port, or to the reason it was dropped.
   (sent, sent with ``tuser``, bad cells discarded) are then compared with the
   counters read through ``IND_ADDR`` and ``IND_DATA``.
 
-A VOQ limit drop followed by the admission of a later cell of the same port
-and VOQ looks like the admission of the earlier cell. Cells of one port and
-VOQ leave in order, so when a later cell leaves first, the earlier ones are
-taken as dropped and the admissions of that port and VOQ pass to the later
-cells. The counts stay unchanged.
+Inferring limit drops from the admissions alone is ambiguous, because a drop
+followed by the admission of a later cell of the same VOQ looks like the
+admission of the earlier cell. The scoreboard therefore observes the drop
+decision. An earlier version inferred the drops and reported a dropped cell
+as delivered in ``hotspot`` and ``fill``, although the fabric had dropped a
+later cell and delivered the earlier one, as the specification requires.
 
 The latency of a cell is the cycle of its first egress beat less the cycle of
 its first ingress beat.
@@ -453,10 +457,10 @@ elaborate.
      - passed
      - 34 s
    * - ``hotspot``, ``N = M = K = 4``, CRRD-OG
-     - failed, see the known issues
+     - passed
      - 52 s
    * - ``fill``, ``N = M = K = 8``, CRRD
-     - failed, see the known issues
+     - passed, IM 0 held 496 of 512 cells
      - 78 s
    * - ``throughput``, ``N = M = K = 8``, CRRD
      - failed, 73.79% of slot capacity
@@ -485,19 +489,10 @@ Known issues
 
    * - test
      - issue
-   * - ``hotspot``, ``fill``, ``throughput`` (CRRD, CMSD)
-     - A cell counted as a VOQ limit drop, with no admission on
-       ``admit_port``, still leaves the fabric, and a later admitted cell of
-       the same VOQ is never delivered. In ``hotspot`` (``N = M = K = 4``,
-       CRRD-OG, seed 1), three cells of ingress port 2 for OP(2,1) meet the
-       full VOQ 6 of IM 0 and are counted as limit drops. The third of them
-       leaves egress port 9, and the last admitted cell of that VOQ stays in
-       the buffer to the end.
    * - ``throughput`` (CRRD, CMSD)
      - The builds deliver 73.79% and 73.43% of slot capacity against the
        target of 94%. The transaction model predicts the same saturation (see
-       Model-only throughput). The buffers then fill, so these runs also show
-       the limit-drop issue above.
+       Model-only throughput).
    * - Verilator
      - The testbench builds in Verilator 5.052 at ``N = M = K = 4`` in about
        12 minutes. Its runs fail the link checks of the fabric checker from
@@ -1129,6 +1124,15 @@ that no OM pair holds more than 8 cells.
 
 One output stalled under uniform traffic is the ``stall`` test of
 ``tb_fabric``.
+
+Every test above passes with seed 1 in ``make test``, except ``mask_target``
+(see below and the known issues). The resync tests found two faults that are
+fixed: an IM advanced a port's epoch once per slot while the output modules
+advanced it once per resynchronization, and the last IM to get its reply
+ignored a credit sent right behind it, so its pair kept 7 credits. The
+credit sum of the fabric checker leaves a pair out from a corrupted credit
+message or a resync broadcast until two cycles after the reply of the port's
+newest epoch, because the sum need not hold during a resynchronization.
 
 Mask target
 ~~~~~~~~~~~
