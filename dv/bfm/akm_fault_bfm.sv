@@ -330,7 +330,11 @@ module akm_fault_bfm
       if (!in_reset && idle_link == l) begin
         start = idle_first_slot * SlotCycles + Central + ImToCmOutLatency;
         stop  = idle_last_slot * SlotCycles + Central + ImToCmOutLatency + CellBeats - 1;
-        if (absolute_cycle() == start) begin
+        // force from the rising edge that opens the first cell time, so that every
+        // sampler sees whole idle cell times
+        if (absolute_cycle() == start - 1) begin
+          @(posedge clk);
+          #0;
           force cm_link[l].side = '0;
           force cm_link[l].data = '0;
           while (absolute_cycle() != stop) @(negedge clk);
