@@ -18,7 +18,8 @@ tools:
 	done
 
 # lint: every shipped build, both linters
-lint: tools $(addprefix lint-,$(BUILDS))
+lint: tools
+	@$(MAKE) --no-print-directory -j$(words $(BUILDS)) $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
@@ -27,7 +28,8 @@ lint-%:
 	slang --top $(TOP) --error-limit 20 -F rtl/builds/akm_$*.f $(MACRO_VIEWS)
 
 # elab: structural check of every shipped build
-elab: tools $(addprefix elab-,$(BUILDS))
+elab: tools
+	@$(MAKE) --no-print-directory -j$(words $(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
@@ -78,7 +80,8 @@ PROOFS := cell_buffer rr_arbiter
 
 .PHONY: formal
 
-formal: $(addprefix formal-,$(PROOFS))
+formal:
+	@$(MAKE) --no-print-directory -j$(words $(PROOFS)) $(addprefix formal-,$(PROOFS))
 
 formal-%:
 	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
