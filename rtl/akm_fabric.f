@@ -19,6 +19,7 @@ common/akm_reset_sync.sv
 common/akm_slot_timer.sv
 common/akm_rr_arbiter.sv
 common/akm_reg_fanout.sv
+common/akm_port_counters.sv
 common/akm_sram_sp.sv
 common/akm_secded_enc.sv
 common/akm_secded_dec.sv

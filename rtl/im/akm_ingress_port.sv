@@ -39,7 +39,6 @@ module akm_ingress_port
   localparam int CountDestination = 4;
   localparam int CountLimit = 5;
   localparam int Counters = 6;
-  localparam int ItemWidth = 6;
 
   localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(CellBeats - 1);
 
@@ -349,23 +348,12 @@ module akm_ingress_port
   end
 
   // counters
-  logic [Counters-1:0]                   count_increment;
-  logic [Counters-1:0][IndDataWidth-1:0] counters;
+  logic [Counters-1:0] count_increment;
 
   always_comb begin
     count_increment                = check_fail ? check_reason : '0;
     count_increment[CountAccepted] = admit_fire;
     count_increment[CountLimit]    = limit_drop;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      counters <= '0;
-    end else begin
-      for (int item = 0; item < Counters; item++) begin
-        if (count_increment[item]) counters[item] <= counters[item] + 1'b1;
-      end
-    end
   end
 
   // events, at most two raised per cycle into a two-entry queue
@@ -416,40 +404,15 @@ module akm_ingress_port
   assign events.valid      = (event_count != '0);
   assign events.event_info = event_queue[0];
 
-  // indirect reads, answered two cycles after the request
-  logic                    reg_hit;
-  logic                    reg_write;
-  logic [   ItemWidth-1:0] reg_item;
-  logic [IndDataWidth-1:0] counter_value;
-
-  always_comb begin
-    counter_value = '0;
-    for (int item = 0; item < Counters; item++) begin
-      if (int'(reg_item) == item) counter_value = counters[item];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      reg_hit        <= 1'b0;
-      regs.rsp_valid <= 1'b0;
-      regs.rsp_error <= 1'b0;
-      regs.rsp_rdata <= '0;
-    end else begin
-      reg_hit        <= regs.req_valid && (regs.req_addr[15:12] == IndIngress)
-          && (int'(regs.req_addr[11:6]) == FabricPort);
-      regs.rsp_valid <= reg_hit;
-      regs.rsp_error <= reg_hit && (reg_write || (int'(reg_item) >= Counters));
-      regs.rsp_rdata <= (reg_hit && !reg_write && (int'(reg_item) < Counters)) ? counter_value : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    reg_write <= regs.req_write;
-    reg_item  <= regs.req_addr[ItemWidth-1:0];
-  end
-
-  logic unused_regs;
-  assign unused_regs = ^regs.req_wdata;
+  akm_port_counters #(
+      .Counters  (Counters),
+      .IndSpace  (IndIngress),
+      .FabricPort(FabricPort)
+  ) u_counters (
+      .clk      (clk),
+      .rst      (rst),
+      .increment(count_increment),
+      .regs     (regs)
+  );
 
 endmodule

@@ -38,7 +38,6 @@ module akm_egress_port
   localparam int CountSentUser = 1;
   localparam int CountDiscarded = 2;
   localparam int Counters = 3;
-  localparam int ItemWidth = 6;
 
   logic [SlotCycleWidth-1:0] slot_cycle;
   logic [     SlotWidth-1:0] slot_number;
@@ -172,24 +171,13 @@ module akm_egress_port
   end
 
   // counters
-  logic                                  send_last;
-  logic [Counters-1:0]                   count_increment;
-  logic [Counters-1:0][IndDataWidth-1:0] counters;
+  logic                send_last;
+  logic [Counters-1:0] count_increment;
 
   assign send_last                       = m_axis_tvalid && m_axis_tready && m_axis_tlast;
   assign count_increment[CountSent]      = send_last;
   assign count_increment[CountSentUser]  = send_last && m_axis_tuser;
   assign count_increment[CountDiscarded] = cell_done && beat_drop;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      counters <= '0;
-    end else begin
-      for (int item = 0; item < Counters; item++) begin
-        if (count_increment[item]) counters[item] <= counters[item] + 1'b1;
-      end
-    end
-  end
 
   // one event per bad cell, when its last beat arrives
   always_ff @(posedge clk) begin
@@ -207,40 +195,15 @@ module akm_egress_port
     end
   end
 
-  // indirect reads, answered two cycles after the request
-  logic                    reg_hit;
-  logic                    reg_write;
-  logic [   ItemWidth-1:0] reg_item;
-  logic [IndDataWidth-1:0] counter_value;
-
-  always_comb begin
-    counter_value = '0;
-    for (int item = 0; item < Counters; item++) begin
-      if (int'(reg_item) == item) counter_value = counters[item];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      reg_hit        <= 1'b0;
-      regs.rsp_valid <= 1'b0;
-      regs.rsp_error <= 1'b0;
-      regs.rsp_rdata <= '0;
-    end else begin
-      reg_hit <= regs.req_valid && (regs.req_addr[15:12] == IndEgress)
-          && (int'(regs.req_addr[11:6]) == FabricPort);
-      regs.rsp_valid <= reg_hit;
-      regs.rsp_error <= reg_hit && (reg_write || (int'(reg_item) >= Counters));
-      regs.rsp_rdata <= (reg_hit && !reg_write && (int'(reg_item) < Counters)) ? counter_value : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    reg_write <= regs.req_write;
-    reg_item  <= regs.req_addr[ItemWidth-1:0];
-  end
-
-  logic unused_regs;
-  assign unused_regs = ^regs.req_wdata;
+  akm_port_counters #(
+      .Counters  (Counters),
+      .IndSpace  (IndEgress),
+      .FabricPort(FabricPort)
+  ) u_counters (
+      .clk      (clk),
+      .rst      (rst),
+      .increment(count_increment),
+      .regs     (regs)
+  );
 
 endmodule
