@@ -1074,7 +1074,7 @@ module tb_faults
     traffic_on = 1;
     wait_slots(40);
     first_slot = int'(slot_number) + 2;
-    dut.u_fault_bfm.hold_idle(central * K + om, first_slot, first_slot + 7);
+    dut.u_fault_bfm.hold_idle(central * K + om, first_slot, first_slot + 31);
     wait_slots(40);
     collect_log();
     reg_read(AKM_CM_MASK_AUTO, value);
