@@ -209,16 +209,21 @@ open grants fill the outputs that the conflicts leave free.
 Top-level testbench
 -------------------
 
-``tb_fabric`` (``dv/tb/tb_fabric.sv``) places one ``akm_fabric`` as ``dut``
-with the parameters ``N``, ``M``, ``K`` and ``Scheme`` given on the command
-line, and drives it only through its ports. Every port has a source and a sink
-model, the register port has an APB model, and the checking is done by the
-scoreboard, the schedule checker of the transaction model and the bound
-checkers. A test is chosen with ``+test=NAME`` and run from the repository
-root::
+``tb_fabric`` (``dv/tb/tb_fabric.sv``) places the harness
+``akm_fabric_harness`` (``dv/tb/akm_fabric_harness.sv``) as ``fabric`` with the
+parameters ``N``, ``M``, ``K`` and ``Scheme`` given on the command line. The
+harness holds one ``akm_fabric`` as ``dut``, drives it only through its ports,
+and is shared by the top-level, worked-example and fault testbenches. Every
+port has a source and a sink model, the register port has an APB model, and
+the checking is done by the scoreboard, the schedule checker of the
+transaction model and the bound checkers. The harness also holds the internal
+signals that the scoreboard and the schedule checker observe, and feeds the
+sent and admitted cells to the scoreboard. Its reset input falls at time zero
+before the first clock edge, so that a fabric started from random state sees
+the edge that asserts its reset. A test is chosen with ``+test=NAME`` and run
+from the repository root::
 
-   poppy sim -f dv/tb/tb_fabric.f --top tb_fabric -GN=4 -GM=4 -GK=4 -GScheme=0 \
-     +test=uniform --seed 1
+   tools/simulate --filelist dv/tb/tb_fabric.f --top tb_fabric --param N=4 --param M=4 --param K=4 --param Scheme=0 --plusarg test=uniform --seed 1
 
 The file list ``dv/tb/tb_fabric.f`` takes the RTL from ``rtl/akm_fabric.f``,
 the SRAM macro models from ``dv/sram``, every bound checker in ``dv/bind`` and
@@ -318,8 +323,8 @@ its first ingress beat.
 Checkers
 ~~~~~~~~
 
-The schedule checker of the transaction model is placed in ``tb_fabric`` and
-runs in every test. ``akm_fabric_checker`` (``dv/bind/akm_fabric_checker.sv``)
+The schedule checker of the transaction model is placed in the harness and
+runs in every test of ``tb_fabric``. ``akm_fabric_checker`` (``dv/bind/akm_fabric_checker.sv``)
 is bound to ``akm_fabric`` and asserts the following.
 
 .. list-table::
@@ -507,9 +512,9 @@ Worked examples
 runs the examples of section 3 of "Ocena wybranych algorytmów planowania
 przepływu pakietów w trzysekcyjnym polu Closa" (Kleban and Wieczorek,
 PWT 2005) on the whole fabric at ``N = M = K = 3``, and tests pointer access
-through the registers. It places ``akm_fabric`` as ``dut`` with ``Scheme``
-from the command line and reuses the port and APB models, the cell package,
-the bound checkers and the schedule checker of ``tb_fabric``. The schedule
+through the registers. It places the harness with ``Scheme`` from the command
+line, and so reuses the port and APB models, the cell package, the bound
+checkers and the schedule checker of ``tb_fabric``. The schedule
 checker compares every dispatch of every test with the transaction model,
 which is preloaded with each pointer written to the fabric. The model is fed
 the ``CTRL`` fields as the units see them, copied at the end of each slot, so
@@ -972,10 +977,11 @@ form.
 Fault tests
 -----------
 
-``tb_faults`` (``dv/tb/tb_faults.sv``) places ``akm_fabric`` as ``dut`` at
+``tb_faults`` (``dv/tb/tb_faults.sv``) places the harness at
 ``N = M = K = 4`` by default and reuses the port and APB models, the cell
 package, the scoreboard, the register constants and every bound checker of
-``tb_fabric``. The schedule checker of the transaction model is left out,
+``tb_fabric``. The schedule checker of the transaction model is left out
+(harness parameter ``ScheduleCheck = 0``),
 because the model does not know masks, resynchronizations or corrupted
 messages. A test passes when the scoreboard, the bound checkers and its own
 checks report no error. Run one with::

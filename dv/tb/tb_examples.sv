@@ -18,190 +18,36 @@ module tb_examples
   localparam int DeliveryTimeout = 4000;
   localparam int SlaveStride = 8;
 
-  logic                          clk;
-  logic                          rst_n;
-  longint                        cycle;
-
-  logic   [P-1:0]                s_axis_tvalid;
-  logic   [P-1:0]                s_axis_tready;
-  logic   [P-1:0][BeatWidth-1:0] s_axis_tdata;
-  logic   [P-1:0]                s_axis_tlast;
-  logic   [P-1:0]                m_axis_tvalid;
-  logic   [P-1:0]                m_axis_tready;
-  logic   [P-1:0][BeatWidth-1:0] m_axis_tdata;
-  logic   [P-1:0]                m_axis_tlast;
-  logic   [P-1:0]                m_axis_tuser;
-  logic                          psel;
-  logic                          penable;
-  logic                          pwrite;
-  logic   [ 15:0]                paddr;
-  logic   [ 31:0]                pwdata;
-  logic   [  3:0]                pstrb;
-  logic   [  2:0]                pprot;
-  logic   [ 31:0]                prdata;
-  logic                          pready;
-  logic                          pslverr;
-  logic                          irq;
-
-  akm_fabric #(
-      .N(N),
-      .M(M),
-      .K(K),
-      .Scheme(Scheme)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata(s_axis_tdata),
-      .s_axis_tlast(s_axis_tlast),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata(m_axis_tdata),
-      .m_axis_tlast(m_axis_tlast),
-      .m_axis_tuser(m_axis_tuser),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq)
-  );
-
-  // clock, cycle count and the reset the synchronizer releases
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  logic [ResetSyncStages-1:0] reset_pipe;
-  logic                       internal_reset;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_pipe <= '1;
-    else reset_pipe <= {reset_pipe[ResetSyncStages-2:0], 1'b0};
-  end
-
-  assign internal_reset = !rst_n || reset_pipe[ResetSyncStages-1];
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // port models
-  akm_source_control source_control[P];
-  akm_sink_control   sink_control  [P];
-
-  for (genvar p = 0; p < P; p++) begin : g_port
-    akm_axis_source_bfm #(
-        .Port(p)
-    ) u_source (
-        .clk(clk),
-        .rst_n(rst_n),
-        .cycle(cycle),
-        .tvalid(s_axis_tvalid[p]),
-        .tready(s_axis_tready[p]),
-        .tlast(s_axis_tlast[p]),
-        .tdata(s_axis_tdata[p])
-    );
-
-    akm_axis_sink_bfm #(
-        .Port(p)
-    ) u_sink (
-        .clk(clk),
-        .rst_n(rst_n),
-        .cycle(cycle),
-        .tvalid(m_axis_tvalid[p]),
-        .tready(m_axis_tready[p]),
-        .tlast(m_axis_tlast[p]),
-        .tuser(m_axis_tuser[p]),
-        .tdata(m_axis_tdata[p])
-    );
-
-    initial begin
-      source_control[p] = u_source.control;
-      sink_control[p]   = u_sink.control;
-    end
-  end
-
-  akm_apb_bfm u_apb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr)
-  );
-
-  // internal names the testbench watches
-  logic        [K-1:0][             N-1:0]               admit_valid;
-  logic        [K-1:0][             N-1:0][VoqWidth-1:0] admit_voq;
-  logic        [K-1:0][             M-1:0]               read_request;
-  logic        [K-1:0][             M-1:0][VoqWidth-1:0] read_queue;
-  request_t    [K-1:0][             M-1:0]               link_request;
-  grant_t      [K-1:0][             M-1:0]               link_grant;
-  accept_t     [K-1:0][             M-1:0]               link_accept;
-  logic        [K-1:0][SlotCycleWidth-1:0]               im_slot_cycle;
-  logic        [K-1:0][     SlotWidth-1:0]               im_slot_number;
-  credit_msg_t [P-1:0]                                   credit_message;
-
-  for (genvar i = 0; i < K; i++) begin : g_im_watch
-    assign im_slot_cycle[i]  = dut.g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
-    assign im_slot_number[i] = dut.g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_number;
-    for (genvar h = 0; h < N; h++) begin : g_admit
-      assign admit_valid[i][h] = dut.g_im[i].u_input_module.admit_port[h].valid;
-      assign admit_voq[i][h]   = dut.g_im[i].u_input_module.admit_port[h].voq;
-    end
-    for (genvar r = 0; r < M; r++) begin : g_link
-      assign read_request[i][r] = dut.g_im[i].u_input_module.read_port[r].request;
-      assign read_queue[i][r]   = dut.g_im[i].u_input_module.read_port[r].queue;
-      assign link_request[i][r] = dut.sched_link[i*M+r].request;
-      assign link_grant[i][r]   = dut.sched_link[i*M+r].grant;
-      assign link_accept[i][r]  = dut.sched_link[i*M+r].accept;
-    end
-  end
-
-  for (genvar p = 0; p < P; p++) begin : g_credit_watch
-    assign credit_message[p] = dut.credit_bus[p].message;
-  end
-
   // control register as written, and as the units see it from the next slot boundary on
   logic [31:0] ctrl_value;
   logic [31:0] ctrl_in_force;
 
-  always @(posedge clk) begin
-    if (internal_reset) ctrl_in_force <= AKM_CTRL_RESET;
-    else if (int'(im_slot_cycle[0]) == LastSlotCycle) ctrl_in_force <= ctrl_value;
-  end
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  logic internal_reset;
+  logic irq;
 
-  akm_schedule_checker #(
+  akm_fabric_harness #(
       .N(N),
       .M(M),
       .K(K),
-      .Scheme(scheme_e'(Scheme))
-  ) u_schedule_checker (
-      .clk(clk),
-      .rst(internal_reset),
-      .check_enable(1'b1),
+      .Scheme(Scheme),
+      .ResetSyncStages(ResetSyncStages)
+  ) fabric (
+      .rst_n(rst_n),
       .sched_enable(ctrl_in_force[0]),
       .iterations_minus_one(ctrl_in_force[5:4]),
-      .slot_cycle(im_slot_cycle[0]),
-      .admit_valid(admit_valid),
-      .admit_voq(admit_voq),
-      .credit_message(credit_message),
-      .read_request(read_request),
-      .read_queue(read_queue)
+      .clk(clk),
+      .cycle(cycle),
+      .internal_reset(internal_reset),
+      .irq(irq)
   );
+
+  always @(posedge clk) begin
+    if (internal_reset) ctrl_in_force <= AKM_CTRL_RESET;
+    else if (int'(fabric.im_slot_cycle[0]) == LastSlotCycle) ctrl_in_force <= ctrl_value;
+  end
 
   int tb_errors;
 
@@ -286,25 +132,26 @@ module tb_examples
       int      slot_cycle;
       grant_t  grant;
       accept_t accept;
-      slot = int'(im_slot_number[0]);
-      slot_cycle = int'(im_slot_cycle[0]);
-      foreach (admit_valid[i, h]) if (admit_valid[i][h]) admitted_cells++;
+      slot = int'(fabric.im_slot_number[0]);
+      slot_cycle = int'(fabric.im_slot_cycle[0]);
+      foreach (fabric.admit_valid[i, h]) if (fabric.admit_valid[i][h]) admitted_cells++;
       if (recording) begin
         for (int i = 0; i < K; i++) begin
           for (int r = 0; r < M; r++) begin
-            if (slot_cycle == RequestCycle && link_request[i][r].valid) begin
-              seen.push_back(request_text(slot, i, r, int'(link_request[i][r].module_index)));
+            if (slot_cycle == RequestCycle && fabric.link_request[i][r].valid) begin
+              seen.push_back(request_text(slot, i, r, int'(fabric.link_request[i][r].module_index)
+                             ));
             end
-            if (slot_cycle == GrantCycle && link_grant[i][r].valid) begin
-              grant = link_grant[i][r];
+            if (slot_cycle == GrantCycle && fabric.link_grant[i][r].valid) begin
+              grant = fabric.link_grant[i][r];
               seen.push_back(grant_text(slot, i, r, grant.open, int'(grant.module_index)));
             end
-            if (slot_cycle == AcceptCycle && link_accept[i][r].valid) begin
-              accept = link_accept[i][r];
+            if (slot_cycle == AcceptCycle && fabric.link_accept[i][r].valid) begin
+              accept = fabric.link_accept[i][r];
               seen.push_back(accept_text(slot, i, r, accept.open, int'(accept.module_index)));
             end
-            if (read_request[i][r]) begin
-              seen.push_back(read_text(slot, slot_cycle, i, r, int'(read_queue[i][r])));
+            if (fabric.read_request[i][r]) begin
+              seen.push_back(read_text(slot, slot_cycle, i, r, int'(fabric.read_queue[i][r])));
             end
           end
         end
@@ -366,7 +213,7 @@ module tb_examples
     akm_cell item;
     item = make_cell(ingress_port, egress_port);
     sent_cells[item.tag] = item;
-    source_control[ingress_port].pending.push_back(item);
+    fabric.source_control[ingress_port].pending.push_back(item);
     return item;
   endfunction
 
@@ -382,10 +229,10 @@ module tb_examples
 
   always @(negedge clk) begin
     for (int p = 0; p < P; p++) begin
-      while (sink_control[p].received.size() > 0) begin
+      while (fabric.sink_control[p].received.size() > 0) begin
         akm_rx_cell rx;
         int         tag;
-        rx  = sink_control[p].received.pop_front();
+        rx  = fabric.sink_control[p].received.pop_front();
         tag = tag_field(rx.data);
         if (!sent_cells.exists(tag)) begin
           tb_fail($sformatf("egress port %0d delivered a cell with unknown tag %0d", p, tag));
@@ -428,11 +275,11 @@ module tb_examples
   task automatic wait_slot_cycle(int slot_cycle);
     do begin
       @(negedge clk);
-    end while (int'(im_slot_cycle[0]) != slot_cycle);
+    end while (int'(fabric.im_slot_cycle[0]) != slot_cycle);
   endtask
 
   function automatic int current_slot();
-    return int'(im_slot_number[0]);
+    return int'(fabric.im_slot_number[0]);
   endfunction
 
   task automatic wait_delivered(string label);
@@ -466,19 +313,19 @@ module tb_examples
   endfunction
 
   task automatic reg_write(int unsigned address, logic [31:0] data);
-    u_apb.write(16'(address), data);
+    fabric.u_apb.write(16'(address), data);
     if (address == AKM_CTRL) ctrl_value = data;
   endtask
 
   task automatic ind_write(int unsigned address, logic [31:0] data, bit expect_error);
-    u_apb.write(16'(AKM_IND_ADDR), 32'(address));
-    u_apb.write(16'(AKM_IND_DATA), data, expect_error);
+    fabric.u_apb.write(16'(AKM_IND_ADDR), 32'(address));
+    fabric.u_apb.write(16'(AKM_IND_DATA), data, expect_error);
   endtask
 
   task automatic ind_read(int unsigned address, output logic [31:0] data,
                           input bit expect_error = 0);
-    u_apb.write(16'(AKM_IND_ADDR), 32'(address));
-    u_apb.read(16'(AKM_IND_DATA), data, expect_error);
+    fabric.u_apb.write(16'(AKM_IND_ADDR), 32'(address));
+    fabric.u_apb.read(16'(AKM_IND_DATA), data, expect_error);
   endtask
 
   function automatic int unsigned matcher_address(int im, int kind, int index);
@@ -506,7 +353,7 @@ module tb_examples
 
   task automatic read_status(output bit drained);
     logic [31:0] value;
-    u_apb.read(16'(AKM_STATUS), value);
+    fabric.u_apb.read(16'(AKM_STATUS), value);
     drained = value[AKM_STATUS_DRAINED_SHIFT];
   endtask
 
@@ -522,18 +369,23 @@ module tb_examples
     for (int i = 0; i < K; i++) begin
       for (int r = 0; r < M; r++) begin
         ind_write(matcher_address(i, PointerKindLink, r), 32'(state.link[i][r]), 0);
-        u_schedule_checker.preload_matcher(i, PointerKindLink, r, state.link[i][r]);
+        fabric.g_schedule.u_schedule_checker.preload_matcher(i, PointerKindLink, r,
+                                                             state.link[i][r]);
       end
       for (int v = 0; v < Q; v++) begin
         ind_write(matcher_address(i, PointerKindQueue, v), 32'(state.queue[i][v]), 0);
-        u_schedule_checker.preload_matcher(i, PointerKindQueue, v, state.queue[i][v]);
+        fabric.g_schedule.u_schedule_checker.preload_matcher(i, PointerKindQueue, v,
+                                                             state.queue[i][v]);
       end
       if (master_slave()) begin
         for (int j = 0; j < K; j++) begin
           for (int r = 0; r < M; r++) begin
             ind_write(matcher_address(i, PointerKindSlave, j * SlaveStride + r),
                       32'(state.slave[i][j][r]), 0);
-            u_schedule_checker.preload_matcher(i, PointerKindSlave, j * SlaveStride + r,
+            fabric.g_schedule.u_schedule_checker.preload_matcher(
+                i,
+                PointerKindSlave,
+                j * SlaveStride + r,
                                                state.slave[i][j][r]);
           end
         end
@@ -542,7 +394,7 @@ module tb_examples
     for (int r = 0; r < M; r++) begin
       for (int j = 0; j < K; j++) begin
         ind_write(central_address(r, j), 32'(state.central[r][j]), 0);
-        u_schedule_checker.preload_central(r, j, state.central[r][j]);
+        fabric.g_schedule.u_schedule_checker.preload_central(r, j, state.central[r][j]);
       end
     end
   endtask
@@ -589,15 +441,17 @@ module tb_examples
   function automatic pointer_set model_pointers();
     pointer_set state;
     state = new();
-    foreach (state.link[i, r]) state.link[i][r] = u_schedule_checker.model.link_pointer[i][r];
-    foreach (state.queue[i, v]) state.queue[i][v] = u_schedule_checker.model.queue_pointer[i][v];
+    foreach (state.link[i, r])
+    state.link[i][r] = fabric.g_schedule.u_schedule_checker.model.link_pointer[i][r];
+    foreach (state.queue[i, v])
+    state.queue[i][v] = fabric.g_schedule.u_schedule_checker.model.queue_pointer[i][v];
     if (master_slave()) begin
       foreach (state.slave[i, j, r]) begin
-        state.slave[i][j][r] = u_schedule_checker.model.slave_pointer[i][j][r];
+        state.slave[i][j][r] = fabric.g_schedule.u_schedule_checker.model.slave_pointer[i][j][r];
       end
     end
     foreach (state.central[r, j]) begin
-      state.central[r][j] = u_schedule_checker.model.central_pointer[r][j];
+      state.central[r][j] = fabric.g_schedule.u_schedule_checker.model.central_pointer[r][j];
     end
     return state;
   endfunction
@@ -848,7 +702,7 @@ module tb_examples
   endtask
 
   task automatic wait_until(int slot, int slot_cycle, string label);
-    while (current_slot() < slot || int'(im_slot_cycle[0]) != slot_cycle) begin
+    while (current_slot() < slot || int'(fabric.im_slot_cycle[0]) != slot_cycle) begin
       @(negedge clk);
       if (current_slot() > slot) begin
         tb_fail($sformatf("%s: slot %0d passed before its check", label, slot));
@@ -885,7 +739,8 @@ module tb_examples
     seen_request = 0;
     for (int wait_count = 0; wait_count < 40 * SlotCycles && !seen_request; wait_count++) begin
       @(negedge clk);
-      seen_request = int'(im_slot_cycle[0]) == RequestCycle && link_request[0][0].valid;
+      seen_request = int'(fabric.im_slot_cycle[0]) == RequestCycle &&
+          fabric.link_request[0][0].valid;
     end
     if (!seen_request) tb_fail("no request on link 0 of IM 0 for the VOQ(0,4) cell");
     wait_slot_cycle(2);
@@ -963,12 +818,12 @@ module tb_examples
     wait_slot_cycle(2);
     disable_slot = current_slot();
     reg_write(AKM_CTRL, ctrl_word(0, 4));
-    u_apb.write(16'(AKM_IND_ADDR), 32'(matcher_address(1, PointerKindQueue, 5)));
+    fabric.u_apb.write(16'(AKM_IND_ADDR), 32'(matcher_address(1, PointerKindQueue, 5)));
     for (int offset = 1; offset <= 3; offset++) begin
       bit taken;
       taken = offset == 3;
       wait_until(disable_slot + offset, 1, "drain probe");
-      u_apb.write(16'(AKM_IND_DATA), 32'(offset - 1), !taken);
+      fabric.u_apb.write(16'(AKM_IND_DATA), 32'(offset - 1), !taken);
       read_status(drained);
       if (drained != taken) begin
         tb_fail($sformatf(
@@ -977,10 +832,10 @@ module tb_examples
       $display("examples: pointer write in slot disable+%0d %s", offset,
                taken ? "taken" : "refused");
     end
-    u_apb.read(16'(AKM_IND_DATA), value);
+    fabric.u_apb.read(16'(AKM_IND_DATA), value);
     if (value !== 32'd2) tb_fail($sformatf("P_V(1,5) reads %0d after the drain probes", value));
     state.queue[1][5] = 2;
-    u_schedule_checker.preload_matcher(1, PointerKindQueue, 5, 2);
+    fabric.g_schedule.u_schedule_checker.preload_matcher(1, PointerKindQueue, 5, 2);
     check_pointers(state, "after the drain probes");
 
     // traffic on the written pointers, matched cell by cell against the model
@@ -1028,10 +883,9 @@ module tb_examples
       "pointer_access": test_pointer_access();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
-    if (u_schedule_checker.matched_cells == 0) tb_fail("no dispatch compared with the model");
-    u_schedule_checker.report();
-    errors = tb_errors + u_apb.errors + u_schedule_checker.mismatches +
-        u_schedule_checker.stray_requests + dut.u_fabric_checker.errors;
+    if (fabric.schedule_matched_cells == 0) tb_fail("no dispatch compared with the model");
+    fabric.g_schedule.u_schedule_checker.report();
+    errors = tb_errors + fabric.checker_errors();
     $display("examples: %0d cycles simulated, %0d cells sent, %0d delivered", cycle,
              sent_cells.size(), delivered_cells);
     if (errors == 0) begin

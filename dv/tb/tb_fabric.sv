@@ -20,178 +20,29 @@ module tb_fabric
   localparam int ThroughputTarget = 940;
   localparam int CrcVectors = 16;
 
-  logic                          clk;
-  logic                          rst_n;
-  longint                        cycle;
-
-  logic   [P-1:0]                s_axis_tvalid;
-  logic   [P-1:0]                s_axis_tready;
-  logic   [P-1:0][BeatWidth-1:0] s_axis_tdata;
-  logic   [P-1:0]                s_axis_tlast;
-  logic   [P-1:0]                m_axis_tvalid;
-  logic   [P-1:0]                m_axis_tready;
-  logic   [P-1:0][BeatWidth-1:0] m_axis_tdata;
-  logic   [P-1:0]                m_axis_tlast;
-  logic   [P-1:0]                m_axis_tuser;
-  logic                          psel;
-  logic                          penable;
-  logic                          pwrite;
-  logic   [ 15:0]                paddr;
-  logic   [ 31:0]                pwdata;
-  logic   [  3:0]                pstrb;
-  logic   [  2:0]                pprot;
-  logic   [ 31:0]                prdata;
-  logic                          pready;
-  logic                          pslverr;
-  logic                          irq;
-
-  akm_fabric #(
-      .N(N),
-      .M(M),
-      .K(K),
-      .Scheme(Scheme)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata(s_axis_tdata),
-      .s_axis_tlast(s_axis_tlast),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata(m_axis_tdata),
-      .m_axis_tlast(m_axis_tlast),
-      .m_axis_tuser(m_axis_tuser),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq)
-  );
-
-  // clock, cycle count and the reset the synchronizer releases
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  logic [ResetSyncStages-1:0] reset_pipe;
-  logic                       internal_reset;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_pipe <= '1;
-    else reset_pipe <= {reset_pipe[ResetSyncStages-2:0], 1'b0};
-  end
-
-  assign internal_reset = !rst_n || reset_pipe[ResetSyncStages-1];
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // port models
-  akm_source_control source_control[P];
-  akm_sink_control   sink_control  [P];
-
-  for (genvar p = 0; p < P; p++) begin : g_port
-    akm_axis_source_bfm #(
-        .Port(p)
-    ) u_source (
-        .clk(clk),
-        .rst_n(rst_n),
-        .cycle(cycle),
-        .tvalid(s_axis_tvalid[p]),
-        .tready(s_axis_tready[p]),
-        .tlast(s_axis_tlast[p]),
-        .tdata(s_axis_tdata[p])
-    );
-
-    akm_axis_sink_bfm #(
-        .Port(p)
-    ) u_sink (
-        .clk(clk),
-        .rst_n(rst_n),
-        .cycle(cycle),
-        .tvalid(m_axis_tvalid[p]),
-        .tready(m_axis_tready[p]),
-        .tlast(m_axis_tlast[p]),
-        .tuser(m_axis_tuser[p]),
-        .tdata(m_axis_tdata[p])
-    );
-
-    initial begin
-      source_control[p] = u_source.control;
-      sink_control[p]   = u_sink.control;
-    end
-  end
-
-  akm_apb_bfm u_apb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr)
-  );
-
-  // internal names the testbench watches
-  logic        [K-1:0][             N-1:0]               admit_valid;
-  logic        [K-1:0][             N-1:0]               limit_valid;
-  logic        [K-1:0][             N-1:0][VoqWidth-1:0] admit_voq;
-  logic        [K-1:0][             M-1:0]               read_request;
-  logic        [K-1:0][             M-1:0][VoqWidth-1:0] read_queue;
-  logic        [K-1:0][SlotCycleWidth-1:0]               im_slot_cycle;
-  credit_msg_t [P-1:0]                                   credit_message;
-
-  for (genvar i = 0; i < K; i++) begin : g_im_watch
-    assign im_slot_cycle[i] = dut.g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
-    for (genvar h = 0; h < N; h++) begin : g_admit
-      assign admit_valid[i][h] = dut.g_im[i].u_input_module.admit_port[h].valid;
-      assign limit_valid[i][h] =
-          dut.g_im[i].u_input_module.g_ingress[h].u_ingress_port.limit_drop;
-      assign admit_voq[i][h]   = dut.g_im[i].u_input_module.admit_port[h].voq;
-    end
-    for (genvar r = 0; r < M; r++) begin : g_read
-      assign read_request[i][r] = dut.g_im[i].u_input_module.read_port[r].request;
-      assign read_queue[i][r]   = dut.g_im[i].u_input_module.read_port[r].queue;
-    end
-  end
-
-  for (genvar p = 0; p < P; p++) begin : g_credit_watch
-    assign credit_message[p] = dut.credit_bus[p].message;
-  end
-
   // control register as written, for the schedule model
   logic [31:0] ctrl_value;
 
-  akm_schedule_checker #(
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  logic internal_reset;
+  logic irq;
+
+  akm_fabric_harness #(
       .N(N),
       .M(M),
       .K(K),
-      .Scheme(scheme_e'(Scheme))
-  ) u_schedule_checker (
-      .clk(clk),
-      .rst(internal_reset),
-      .check_enable(1'b1),
+      .Scheme(Scheme),
+      .ResetSyncStages(ResetSyncStages)
+  ) fabric (
+      .rst_n(rst_n),
       .sched_enable(ctrl_value[0]),
       .iterations_minus_one(ctrl_value[5:4]),
-      .slot_cycle(im_slot_cycle[0]),
-      .admit_valid(admit_valid),
-      .admit_voq(admit_voq),
-      .credit_message(credit_message),
-      .read_request(read_request),
-      .read_queue(read_queue)
+      .clk(clk),
+      .cycle(cycle),
+      .internal_reset(internal_reset),
+      .irq(irq)
   );
 
   // scoreboard feed between clock edges, one process so that a cell is seen sent before it is
@@ -211,27 +62,11 @@ module tb_fabric
   end
 
   always @(negedge clk) begin
+    fabric.feed_ingress(scoreboard);
     for (int p = 0; p < P; p++) begin
-      while (source_control[p].completed.size() > 0) begin
-        akm_cell item;
-        item = source_control[p].completed.pop_front();
-        scoreboard.sent(item);
-      end
-    end
-    if (!internal_reset) begin
-      for (int i = 0; i < K; i++) begin
-        for (int h = 0; h < N; h++) begin
-          if (limit_valid[i][h]) scoreboard.limit_drop(i, h);
-          if (admit_valid[i][h]) begin
-            scoreboard.admit(i, h, int'(admit_voq[i][h]), cycle, int'(im_slot_cycle[i]));
-          end
-        end
-      end
-    end
-    for (int p = 0; p < P; p++) begin
-      while (sink_control[p].received.size() > 0) begin
+      while (fabric.sink_control[p].received.size() > 0) begin
         akm_rx_cell rx;
-        rx = sink_control[p].received.pop_front();
+        rx = fabric.sink_control[p].received.pop_front();
         if (rx.first_cycle >= window_start && rx.first_cycle < window_end) window_cells++;
         scoreboard.egress(rx);
       end
@@ -267,7 +102,7 @@ module tb_fabric
     item = scoreboard.make_cell(ingress_port, dest_module, dest_port, fault);
     scoreboard.queued(item);
     offered[item.egress_port<P?item.egress_port : 0] += (fault == FaultNone);
-    source_control[ingress_port].pending.push_back(item);
+    fabric.source_control[ingress_port].pending.push_back(item);
   endtask
 
   task automatic send_to(int ingress_port, int egress_port);
@@ -304,20 +139,20 @@ module tb_fabric
   task automatic wait_slot_cycle(int slot_cycle);
     do begin
       @(negedge clk);
-    end while (int'(im_slot_cycle[0]) != slot_cycle);
+    end while (int'(fabric.im_slot_cycle[0]) != slot_cycle);
     @(posedge clk);
   endtask
 
   task automatic set_sinks(ready_mode_e mode, int percent);
     for (int p = 0; p < P; p++) begin
-      sink_control[p].mode = mode;
-      sink_control[p].ready_percent = percent;
+      fabric.sink_control[p].mode = mode;
+      fabric.sink_control[p].ready_percent = percent;
     end
   endtask
 
   function automatic bit sources_idle();
     for (int p = 0; p < P; p++) begin
-      if (source_control[p].pending.size() > 0 || source_control[p].busy) return 0;
+      if (fabric.source_control[p].pending.size() > 0 || fabric.source_control[p].busy) return 0;
     end
     return 1;
   endfunction
@@ -356,14 +191,14 @@ module tb_fabric
 
   // registers
   task automatic reg_write(int unsigned address, logic [31:0] data);
-    u_apb.write(16'(address), data);
+    fabric.u_apb.write(16'(address), data);
     if (address == AKM_CTRL) ctrl_value = data;
   endtask
 
   task automatic ind_read(int unsigned address, output logic [31:0] data,
                           input bit expect_error = 0);
-    u_apb.write(16'(AKM_IND_ADDR), 32'(address));
-    u_apb.read(16'(AKM_IND_DATA), data, expect_error);
+    fabric.u_apb.write(16'(AKM_IND_ADDR), 32'(address));
+    fabric.u_apb.read(16'(AKM_IND_DATA), data, expect_error);
   endtask
 
   function automatic int unsigned ingress_address(int port, int item);
@@ -436,14 +271,14 @@ module tb_fabric
   task automatic do_reset(int cycles);
     rst_n = 1'b0;
     for (int p = 0; p < P; p++) begin
-      source_control[p].pending.delete();
-      source_control[p].abort_request = 1;
+      fabric.source_control[p].pending.delete();
+      fabric.source_control[p].abort_request = 1;
     end
     wait_cycles(2);
     for (int p = 0; p < P; p++) begin
-      source_control[p].abort_request = 0;
-      source_control[p].completed.delete();
-      sink_control[p].received.delete();
+      fabric.source_control[p].abort_request = 0;
+      fabric.source_control[p].completed.delete();
+      fabric.sink_control[p].received.delete();
     end
     scoreboard.reset_all();
     ctrl_value = AKM_CTRL_RESET;
@@ -529,15 +364,17 @@ module tb_fabric
     stalled = P / 2 + 1;
     scoreboard.allow_limit_drops = 1;
     set_sinks(ReadyRandom, 90);
-    sink_control[stalled].mode = ReadyStalled;
+    fabric.sink_control[stalled].mode = ReadyStalled;
     running_before = 0;
-    foreach (sink_control[p]) if (p != stalled) running_before += sink_control[p].cells;
+    foreach (fabric.sink_control[p])
+      if (p != stalled) running_before += fabric.sink_control[p].cells;
     running_offered = 0;
     foreach (offered[p]) if (p != stalled) running_offered -= offered[p];
     run_traffic(500, slots, "uniform 50% with one port stalled");
     wait_cycles(40 * SlotCycles);
     running_after = 0;
-    foreach (sink_control[p]) if (p != stalled) running_after += sink_control[p].cells;
+    foreach (fabric.sink_control[p])
+      if (p != stalled) running_after += fabric.sink_control[p].cells;
     foreach (offered[p]) if (p != stalled) running_offered += offered[p];
     $display("tb: running ports received %0d of %0d cells offered during the stall",
              running_after - running_before, running_offered);
@@ -548,8 +385,8 @@ module tb_fabric
               running_offered
               ));
     end
-    if (sink_control[stalled].cells != 0) tb_fail("stalled port delivered a cell");
-    sink_control[stalled].mode = ReadyRandom;
+    if (fabric.sink_control[stalled].cells != 0) tb_fail("stalled port delivered a cell");
+    fabric.sink_control[stalled].mode = ReadyRandom;
     finish_traffic(400000);
   endtask
 
@@ -569,13 +406,13 @@ module tb_fabric
   task automatic test_errors(int cells_per_port);
     logic [31:0] value;
     set_sinks(ReadyRandom, 80);
-    u_apb.check(16'(AKM_ID), AKM_ID_VALUE, "ID");
-    u_apb.check(16'(AKM_BUILD), 32'(N | (M << 4) | (K << 8) | (Scheme << 12)), "BUILD");
-    u_apb.check(16'(AKM_CTRL), AKM_CTRL_RESET, "CTRL reset");
-    u_apb.check(16'(AKM_VOQ_LIMIT), AKM_VOQ_LIMIT_RESET, "VOQ_LIMIT reset");
-    u_apb.read(16'h3FC, value, 1);
-    u_apb.write(16'h800, 32'h1, 1);
-    u_apb.read(16'(AKM_CTRL | 2), value, 1);
+    fabric.u_apb.check(16'(AKM_ID), AKM_ID_VALUE, "ID");
+    fabric.u_apb.check(16'(AKM_BUILD), 32'(N | (M << 4) | (K << 8) | (Scheme << 12)), "BUILD");
+    fabric.u_apb.check(16'(AKM_CTRL), AKM_CTRL_RESET, "CTRL reset");
+    fabric.u_apb.check(16'(AKM_VOQ_LIMIT), AKM_VOQ_LIMIT_RESET, "VOQ_LIMIT reset");
+    fabric.u_apb.read(16'h3FC, value, 1);
+    fabric.u_apb.write(16'h800, 32'h1, 1);
+    fabric.u_apb.read(16'(AKM_CTRL | 2), value, 1);
     ind_read(32'hF000, value, 1);
     reg_write(AKM_IRQ_ENABLE, 32'h1);
     if (irq !== 1'b0) tb_fail("irq set before any error");
@@ -595,7 +432,7 @@ module tb_fabric
             item.fault = FaultFraming;
             item.framing_beats = CellBeats + 1 + int'($urandom_range(3));
             scoreboard.queued(item);
-            source_control[p].pending.push_back(item);
+            fabric.source_control[p].pending.push_back(item);
           end
           4: send_bad_destination(p, dest);
           default: send(p, dest / N, dest % N);
@@ -603,14 +440,14 @@ module tb_fabric
       end
       wait_cycles(SlotCycles);
     end
-    foreach (source_control[p]) source_control[p].gap_percent = 0;
+    foreach (fabric.source_control[p]) fabric.source_control[p].gap_percent = 0;
     finish_traffic(20000);
     if (irq !== 1'b1) tb_fail("irq not set after error cells with IRQ_ENABLE set");
-    u_apb.read(16'(AKM_IRQ_STATUS), value);
+    fabric.u_apb.read(16'(AKM_IRQ_STATUS), value);
     if ((value & AKM_IRQ_EVENT_MASK) == 0) tb_fail("IRQ_STATUS event bit clear after errors");
     reg_write(AKM_IRQ_STATUS, AKM_IRQ_EVENT_MASK);
     wait_cycles(4);
-    u_apb.read(16'(AKM_IRQ_STATUS), value);
+    fabric.u_apb.read(16'(AKM_IRQ_STATUS), value);
     if ((value & AKM_IRQ_EVENT_MASK) != 0) tb_fail("IRQ_STATUS event bit set after clear");
     if (irq !== 1'b0) tb_fail("irq still set after IRQ_STATUS was cleared");
   endtask
@@ -626,7 +463,7 @@ module tb_fabric
     set_sinks(ReadyAlways, 100);
     stalled_ports = (K - K / 2) * N;
     for (int p = P - stalled_ports; p < P; p++) begin
-      sink_control[p].mode = ReadyStalled;
+      fabric.sink_control[p].mode = ReadyStalled;
       dest_disabled[p] = 1;
     end
     for (int c = 0; c < 1200 / N; c++) begin
@@ -658,7 +495,7 @@ module tb_fabric
     end
     $display("tb: after mixed traffic IM 0 holds %0d cells for the stalled ports", held);
     report_traffic("fill");
-    for (int p = P - stalled_ports; p < P; p++) sink_control[p].mode = ReadyAlways;
+    for (int p = P - stalled_ports; p < P; p++) fabric.sink_control[p].mode = ReadyAlways;
     finish_traffic(200000);
   endtask
 
@@ -675,8 +512,8 @@ module tb_fabric
     // an ingress beat and an apb read from the first cycle after the release
     first = scoreboard.make_cell(1 % P, (P - 1) / N, (P - 1) % N);
     scoreboard.queued(first);
-    source_control[1%P].pending.push_back(first);
-    u_apb.check(16'(AKM_ID), AKM_ID_VALUE, "ID right after reset");
+    fabric.source_control[1%P].pending.push_back(first);
+    fabric.u_apb.check(16'(AKM_ID), AKM_ID_VALUE, "ID right after reset");
     $display("tb: APB read after reset completed %0d cycles after rst_n rose", cycle - released);
     if (cycle - released > ResetSyncStages + 3) tb_fail("APB read after reset was late");
     wait_cycles(2 * SlotCycles);
@@ -779,8 +616,7 @@ module tb_fabric
       "speed":      test_throughput(slots ? slots / 4 : 50, slots ? slots : 200, 0);
       default:      tb_fail($sformatf("unknown test %s", test_name));
     endcase
-    errors = tb_errors + scoreboard.errors + u_apb.errors + u_schedule_checker.mismatches +
-        u_schedule_checker.stray_requests + dut.u_fabric_checker.errors;
+    errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("tb: %0d cycles simulated", cycle);
     if (errors == 0) begin
       $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);

@@ -14,12 +14,15 @@ dv/bind/akm_fault_manager_checker.sv
 dv/bind/akm_ingress_port_checker.sv
 dv/bind/akm_link_receiver_checker.sv
 dv/bind/akm_voq_manager_checker.sv
+dv/model/akm_model_pkg.sv
+dv/model/akm_schedule_checker.sv
 dv/tb/akm_cell_pkg.sv
 dv/tb/akm_scoreboard.sv
 dv/bfm/akm_axis_source_bfm.sv
 dv/bfm/akm_axis_sink_bfm.sv
 dv/bfm/akm_apb_bfm.sv
 dv/bfm/akm_fault_bfm.sv
+dv/tb/akm_fabric_harness.sv
 dv/tb/tb_binds.sv
 dv/tb/tb_fault_binds.sv
 dv/tb/tb_faults.sv

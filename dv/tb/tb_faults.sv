@@ -19,163 +19,34 @@ module tb_faults
   localparam int MaskTargetLoad = 800;
   localparam int LostSlotLimit = 12;
 
-  logic                          clk;
-  logic                          rst_n;
-  longint                        cycle;
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  logic   internal_reset;
+  logic   irq;
 
-  logic   [P-1:0]                s_axis_tvalid;
-  logic   [P-1:0]                s_axis_tready;
-  logic   [P-1:0][BeatWidth-1:0] s_axis_tdata;
-  logic   [P-1:0]                s_axis_tlast;
-  logic   [P-1:0]                m_axis_tvalid;
-  logic   [P-1:0]                m_axis_tready;
-  logic   [P-1:0][BeatWidth-1:0] m_axis_tdata;
-  logic   [P-1:0]                m_axis_tlast;
-  logic   [P-1:0]                m_axis_tuser;
-  logic                          psel;
-  logic                          penable;
-  logic                          pwrite;
-  logic   [ 15:0]                paddr;
-  logic   [ 31:0]                pwdata;
-  logic   [  3:0]                pstrb;
-  logic   [  2:0]                pprot;
-  logic   [ 31:0]                prdata;
-  logic                          pready;
-  logic                          pslverr;
-  logic                          irq;
-
-  akm_fabric #(
+  akm_fabric_harness #(
       .N(N),
       .M(M),
       .K(K),
-      .Scheme(Scheme)
-  ) dut (
-      .clk(clk),
+      .Scheme(Scheme),
+      .ScheduleCheck(0),
+      .ResetSyncStages(ResetSyncStages)
+  ) fabric (
       .rst_n(rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata(s_axis_tdata),
-      .s_axis_tlast(s_axis_tlast),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata(m_axis_tdata),
-      .m_axis_tlast(m_axis_tlast),
-      .m_axis_tuser(m_axis_tuser),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
+      .sched_enable(1'b0),
+      .iterations_minus_one('0),
+      .clk(clk),
+      .cycle(cycle),
+      .internal_reset(internal_reset),
       .irq(irq)
   );
-
-  // clock, cycle count and the reset the synchronizer releases
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  logic [ResetSyncStages-1:0] reset_pipe;
-  logic                       internal_reset;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_pipe <= '1;
-    else reset_pipe <= {reset_pipe[ResetSyncStages-2:0], 1'b0};
-  end
-
-  assign internal_reset = !rst_n || reset_pipe[ResetSyncStages-1];
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // port models
-  akm_source_control source_control[P];
-  akm_sink_control   sink_control  [P];
-
-  for (genvar p = 0; p < P; p++) begin : g_port
-    akm_axis_source_bfm #(
-        .Port(p)
-    ) u_source (
-        .clk(clk),
-        .rst_n(rst_n),
-        .cycle(cycle),
-        .tvalid(s_axis_tvalid[p]),
-        .tready(s_axis_tready[p]),
-        .tlast(s_axis_tlast[p]),
-        .tdata(s_axis_tdata[p])
-    );
-
-    akm_axis_sink_bfm #(
-        .Port(p)
-    ) u_sink (
-        .clk(clk),
-        .rst_n(rst_n),
-        .cycle(cycle),
-        .tvalid(m_axis_tvalid[p]),
-        .tready(m_axis_tready[p]),
-        .tlast(m_axis_tlast[p]),
-        .tuser(m_axis_tuser[p]),
-        .tdata(m_axis_tdata[p])
-    );
-
-    initial begin
-      source_control[p] = u_source.control;
-      sink_control[p]   = u_sink.control;
-    end
-  end
-
-  akm_apb_bfm u_apb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr)
-  );
-
-  // internal names the testbench watches
-  logic        [K-1:0][             N-1:0]               admit_valid;
-  logic        [K-1:0][             N-1:0]               limit_valid;
-  logic        [K-1:0][             N-1:0][VoqWidth-1:0] admit_voq;
-  logic        [K-1:0][             M-1:0]               read_request;
-  logic        [K-1:0][             M-1:0][VoqWidth-1:0] read_queue;
-  logic        [K-1:0][SlotCycleWidth-1:0]               im_slot_cycle;
-  credit_msg_t [P-1:0]                                   credit_message;
-
-  for (genvar i = 0; i < K; i++) begin : g_im_watch
-    assign im_slot_cycle[i] = dut.g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
-    for (genvar h = 0; h < N; h++) begin : g_admit
-      assign admit_valid[i][h] = dut.g_im[i].u_input_module.admit_port[h].valid;
-      assign limit_valid[i][h] =
-          dut.g_im[i].u_input_module.g_ingress[h].u_ingress_port.limit_drop;
-      assign admit_voq[i][h]   = dut.g_im[i].u_input_module.admit_port[h].voq;
-    end
-    for (genvar r = 0; r < M; r++) begin : g_read
-      assign read_request[i][r] = dut.g_im[i].u_input_module.read_port[r].request;
-      assign read_queue[i][r]   = dut.g_im[i].u_input_module.read_port[r].queue;
-    end
-  end
-
-  for (genvar p = 0; p < P; p++) begin : g_credit_watch
-    assign credit_message[p] = dut.credit_bus[p].message;
-  end
 
   // time base and fabric activity
   logic [SlotWidth-1:0] slot_number;
   longint               slot0_cycle;
 
-  assign slot_number = dut.g_im[0].u_input_module.u_voq_manager.u_slot_timer.slot_number;
+  assign slot_number = fabric.dut.g_im[0].u_input_module.u_voq_manager.u_slot_timer.slot_number;
 
   typedef struct {
     int slot;
@@ -222,16 +93,16 @@ module tb_faults
     if (internal_reset) begin
       slot0_cycle = -1;
     end else begin
-      if (slot0_cycle < 0 && slot_number == 0 && im_slot_cycle[0] == 0) slot0_cycle = cycle;
-      if (dut.control.ctrl.mask_update) begin
+      if (slot0_cycle < 0 && slot_number == 0 && fabric.im_slot_cycle[0] == 0) slot0_cycle = cycle;
+      if (fabric.dut.control.ctrl.mask_update) begin
         mask_slots.push_back(int'(slot_number));
-        mask_values.push_back(int'(dut.control.ctrl.mask_value));
+        mask_values.push_back(int'(fabric.dut.control.ctrl.mask_value));
       end
-      if (dut.control.ctrl.resync_update) begin
+      if (fabric.dut.control.ctrl.resync_update) begin
         resync_t item;
         item.slot  = int'(slot_number);
-        item.scope = int'(dut.control.ctrl.resync_scope);
-        item.index = int'(dut.control.ctrl.resync_index);
+        item.scope = int'(fabric.dut.control.ctrl.resync_scope);
+        item.index = int'(fabric.dut.control.ctrl.resync_index);
         resyncs.push_back(item);
       end
     end
@@ -241,21 +112,21 @@ module tb_faults
     for (genvar r = 0; r < M; r++) begin : g_link
       always @(negedge clk) begin
         if (!internal_reset) begin
-          if (im_slot_cycle[0] == SlotCycleWidth'(GrantCycle) && dut.sched_link[i*M+r].grant.valid)
-          begin
+          if (fabric.im_slot_cycle[0] == SlotCycleWidth'(GrantCycle) &&
+              fabric.dut.sched_link[i*M+r].grant.valid) begin
             grant_seen[key_of(int'(slot_number), i, r)] = 1;
-            grant_open[key_of(int'(slot_number), i, r)] = dut.sched_link[i*M+r].grant.open;
-            if (!dut.sched_link[i*M+r].grant.open) begin
+            grant_open[key_of(int'(slot_number), i, r)] = fabric.dut.sched_link[i*M+r].grant.open;
+            if (!fabric.dut.sched_link[i*M+r].grant.open) begin
               regular_grant_om[key_of(int'(slot_number), i, r)] =
-                  int'(dut.sched_link[i*M+r].grant.module_index);
+                  int'(fabric.dut.sched_link[i*M+r].grant.module_index);
             end
           end
-          if (im_slot_cycle[0] == SlotCycleWidth'(AcceptCycle) &&
-              dut.sched_link[i*M+r].accept.valid) begin
+          if (fabric.im_slot_cycle[0] == SlotCycleWidth'(AcceptCycle) &&
+              fabric.dut.sched_link[i*M+r].accept.valid) begin
             accepted[key_of(int'(slot_number), i, r)] = 1;
           end
-          if (dut.im_link[i*M+r].side.valid && dut.im_link[i*M+r].side.first) begin
-            link_cells[key_of((int'(slot_number) * SlotCycles + int'(im_slot_cycle[0]) - r -
+          if (fabric.dut.im_link[i*M+r].side.valid && fabric.dut.im_link[i*M+r].side.first) begin
+            link_cells[key_of((int'(slot_number) * SlotCycles + int'(fabric.im_slot_cycle[0]) - r -
                                    ImToLinkLatency) / SlotCycles, i, r)] = 1;
           end
         end
@@ -263,15 +134,15 @@ module tb_faults
     end
     for (genvar j = 0; j < K; j++) begin : g_notice
       always @(negedge clk) begin
-        if (!internal_reset && im_slot_cycle[0] == '0) begin
+        if (!internal_reset && fabric.im_slot_cycle[0] == '0) begin
           for (int r = 0; r < M; r++) begin
-            if (dut.notice[i*K+j].valid[r]) begin
+            if (fabric.dut.notice[i*K+j].valid[r]) begin
               dispatch_t item;
               item.slot = int'(slot_number);
               item.im   = i;
               item.link = r;
               item.om   = j;
-              item.port = j * N + int'(dut.notice[i*K+j].port[r]);
+              item.port = j * N + int'(fabric.dut.notice[i*K+j].port[r]);
               dispatches.push_back(item);
             end
           end
@@ -283,7 +154,8 @@ module tb_faults
   for (genvar r = 0; r < M; r++) begin : g_central_watch
     for (genvar j = 0; j < K; j++) begin : g_output
       always @(negedge clk) begin
-        if (!internal_reset && dut.cm_link[r*K+j].side.valid && dut.cm_link[r*K+j].side.first) begin
+        if (!internal_reset && fabric.dut.cm_link[r*K+j].side.valid &&
+            fabric.dut.cm_link[r*K+j].side.first) begin
           central_cells[int'(slot_number)*MaxModules+r] += 1;
         end
       end
@@ -294,7 +166,8 @@ module tb_faults
     int total;
     total = 0;
     for (int s = first_slot; s <= last_slot; s++) begin
-      if (central_cells.exists(s * MaxModules + central)) total += central_cells[s*MaxModules+central];
+      if (central_cells.exists(s * MaxModules + central))
+        total += central_cells[s*MaxModules+central];
     end
     return total;
   endfunction
@@ -337,42 +210,26 @@ module tb_faults
   endfunction
 
   function automatic void mark_lost();
-    foreach (dut.u_fault_bfm.records[e]) begin
-      if (dut.u_fault_bfm.records[e].kind inside {dut.u_fault_bfm.FaultLinkCrc,
-                                                  dut.u_fault_bfm.FaultLinkSource,
-                                                  dut.u_fault_bfm.FaultLinkIdle}) begin
-        if (!lost_tags.exists(dut.u_fault_bfm.records[e].tag)) begin
-          lost_tags[dut.u_fault_bfm.records[e].tag] = 1;
-          forget(dut.u_fault_bfm.records[e].tag);
+    foreach (fabric.dut.u_fault_bfm.records[e]) begin
+      if (fabric.dut.u_fault_bfm.records[e].kind inside {fabric.dut.u_fault_bfm.FaultLinkCrc,
+                                                  fabric.dut.u_fault_bfm.FaultLinkSource,
+                                                  fabric.dut.u_fault_bfm.FaultLinkIdle}) begin
+        if (!lost_tags.exists(fabric.dut.u_fault_bfm.records[e].tag)) begin
+          lost_tags[fabric.dut.u_fault_bfm.records[e].tag] = 1;
+          forget(fabric.dut.u_fault_bfm.records[e].tag);
         end
       end
     end
   endfunction
 
   always @(negedge clk) begin
-    for (int p = 0; p < P; p++) begin
-      while (source_control[p].completed.size() > 0) begin
-        akm_cell item;
-        item = source_control[p].completed.pop_front();
-        scoreboard.sent(item);
-      end
-    end
-    if (!internal_reset) begin
-      for (int i = 0; i < K; i++) begin
-        for (int h = 0; h < N; h++) begin
-          if (limit_valid[i][h]) scoreboard.limit_drop(i, h);
-          if (admit_valid[i][h]) begin
-            scoreboard.admit(i, h, int'(admit_voq[i][h]), cycle, int'(im_slot_cycle[i]));
-          end
-        end
-      end
-    end
+    fabric.feed_ingress(scoreboard);
     mark_lost();
     for (int p = 0; p < P; p++) begin
-      while (sink_control[p].received.size() > 0) begin
+      while (fabric.sink_control[p].received.size() > 0) begin
         akm_rx_cell rx;
         int tag;
-        rx  = sink_control[p].received.pop_front();
+        rx  = fabric.sink_control[p].received.pop_front();
         tag = tag_field(rx.data);
         if (rx.first_cycle >= window_start && rx.first_cycle < window_end) window_cells++;
         if (lost_tags.exists(tag) && rx.tuser) begin
@@ -409,7 +266,7 @@ module tb_faults
     akm_cell item;
     item = scoreboard.make_cell(ingress_port, egress_port / N, egress_port % N, fault);
     scoreboard.queued(item);
-    source_control[ingress_port].pending.push_back(item);
+    fabric.source_control[ingress_port].pending.push_back(item);
   endtask
 
   always @(posedge clk) begin
@@ -433,14 +290,14 @@ module tb_faults
 
   task automatic set_sinks(ready_mode_e mode, int percent);
     for (int p = 0; p < P; p++) begin
-      sink_control[p].mode = mode;
-      sink_control[p].ready_percent = percent;
+      fabric.sink_control[p].mode = mode;
+      fabric.sink_control[p].ready_percent = percent;
     end
   endtask
 
   function automatic bit sources_idle();
     for (int p = 0; p < P; p++) begin
-      if (source_control[p].pending.size() > 0 || source_control[p].busy) return 0;
+      if (fabric.source_control[p].pending.size() > 0 || fabric.source_control[p].busy) return 0;
     end
     return 1;
   endfunction
@@ -478,21 +335,21 @@ module tb_faults
 
   // registers
   task automatic reg_write(int unsigned address, logic [31:0] data);
-    u_apb.write(16'(address), data);
+    fabric.u_apb.write(16'(address), data);
   endtask
 
   task automatic reg_read(int unsigned address, output logic [31:0] data);
-    u_apb.read(16'(address), data);
+    fabric.u_apb.read(16'(address), data);
   endtask
 
   task automatic ind_read(int unsigned address, output logic [31:0] data);
-    u_apb.write(16'(AKM_IND_ADDR), 32'(address));
-    u_apb.read(16'(AKM_IND_DATA), data);
+    fabric.u_apb.write(16'(AKM_IND_ADDR), 32'(address));
+    fabric.u_apb.read(16'(AKM_IND_DATA), data);
   endtask
 
   task automatic ind_write(int unsigned address, logic [31:0] data);
-    u_apb.write(16'(AKM_IND_ADDR), 32'(address));
-    u_apb.write(16'(AKM_IND_DATA), data);
+    fabric.u_apb.write(16'(AKM_IND_ADDR), 32'(address));
+    fabric.u_apb.write(16'(AKM_IND_DATA), data);
   endtask
 
   function automatic int unsigned fault_address(int block, int item);
@@ -575,9 +432,9 @@ module tb_faults
   function automatic int injected_on(int kind, int central);
     int total;
     total = 0;
-    foreach (dut.u_fault_bfm.records[e]) begin
-      if (int'(dut.u_fault_bfm.records[e].kind) == kind &&
-          dut.u_fault_bfm.records[e].target / K == central) begin
+    foreach (fabric.dut.u_fault_bfm.records[e]) begin
+      if (int'(fabric.dut.u_fault_bfm.records[e].kind) == kind &&
+          fabric.dut.u_fault_bfm.records[e].target / K == central) begin
         total++;
       end
     end
@@ -598,12 +455,12 @@ module tb_faults
       lost_logged += logged_lost_cells(central * 8 + j);
     end
     expect_value($sformatf("cells with a link crc fault on CM %0d logged as EvLinkCrc", central),
-                 crc_logged, injected_on(dut.u_fault_bfm.FaultLinkCrc, central));
+                 crc_logged, injected_on(fabric.dut.u_fault_bfm.FaultLinkCrc, central));
     expect_value($sformatf("cells with a sideband fault on CM %0d logged as EvLinkSideband",
                            central), side_logged,
-                 injected_on(dut.u_fault_bfm.FaultLinkSource, central));
+                 injected_on(fabric.dut.u_fault_bfm.FaultLinkSource, central));
     expect_value($sformatf("cells of a held output of CM %0d logged as EvLinkLost", central),
-                 lost_logged, injected_on(dut.u_fault_bfm.FaultLinkIdle, central));
+                 lost_logged, injected_on(fabric.dut.u_fault_bfm.FaultLinkIdle, central));
   endtask
 
   task automatic finish(int timeout_cycles);
@@ -619,8 +476,8 @@ module tb_faults
                    AKM_EGRESS_BAD_DISCARDED, value);
       bad_discarded += int'(value);
     end
-    corrupted = dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkCrc) +
-        dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkSource);
+    corrupted = fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkCrc) +
+        fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkSource);
     expect_value("bad cells discarded or sent with tuser", bad_discarded + bad_arrivals, corrupted);
   endtask
 
@@ -691,7 +548,7 @@ module tb_faults
   endtask
 
   function automatic int delivered_to(int port);
-    return int'(sink_control[port].cells);
+    return int'(fabric.sink_control[port].cells);
   endfunction
 
   // tests
@@ -701,10 +558,11 @@ module tb_faults
     int accept_mismatches;
     int count;
     int location;
-    dut.u_fault_bfm.corrupt_grants({M{1'b1}}, 1);
+    fabric.dut.u_fault_bfm.corrupt_grants({M{1'b1}}, 1);
     send(1, N + 1);
     wait_slots(40);
-    expect_value("grant faults injected", dut.u_fault_bfm.count(dut.u_fault_bfm.FaultGrant), 1);
+    expect_value("grant faults injected", fabric.dut.u_fault_bfm.count(
+                 fabric.dut.u_fault_bfm.FaultGrant), 1);
     expect_value("cells delivered", int'(scoreboard.delivered), 1);
     finish(4000);
     fault_counter(AKM_FAULT_GRANT_PARITY, grant_errors);
@@ -712,12 +570,12 @@ module tb_faults
     fault_counter(AKM_FAULT_ACCEPT_MISMATCH, accept_mismatches);
     expect_value("regular grants without an accept", accept_mismatches, 1);
     collect_log();
-    location = dut.u_fault_bfm.records[0].target;
+    location = fabric.dut.u_fault_bfm.records[0].target;
     expect_value("EvGrantParity entries at IM 0 link", logged(AKM_EV_GRANT_PARITY, location), 1);
     foreach (log_entries[e]) begin
       if (log_entries[e].code == AKM_EV_GRANT_PARITY) begin
         expect_value("EvGrantParity slot stamp", log_entries[e].slot,
-                     dut.u_fault_bfm.records[0].slot);
+                     fabric.dut.u_fault_bfm.records[0].slot);
       end
     end
     mask_count(location % M, count);
@@ -806,12 +664,12 @@ module tb_faults
     wait_slots(100);
     reg_write(AKM_LINK_THRESHOLD, 32'd8);
     masks_before = mask_slots.size();
-    dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (central * K), -1);
+    fabric.dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (central * K), -1);
     for (int s = 0; s < 200 && mask_slots.size() == masks_before; s++) begin
       wait_slots(1);
       collect_log();
     end
-    dut.u_fault_bfm.disarm();
+    fabric.dut.u_fault_bfm.disarm();
     if (mask_slots.size() == masks_before) begin
       tb_fail("no automatic mask after link errors");
     end else begin
@@ -857,7 +715,7 @@ module tb_faults
                 if (dispatches[d].slot == s + 1 && dispatches[d].im == 0 &&
                     dispatches[d].link == r && dispatches[d].om == 1) begin
                   tb_fail($sformatf(
-                          "open grant for OM 1 on link %0d in slot %0d moved a cell of an empty group",
+                  "open grant for OM 1 on link %0d in slot %0d moved a cell of an empty group",
                           r,
                           s
                           ));
@@ -865,7 +723,8 @@ module tb_faults
               end
             end
             if (accepted.exists(open_key) && link_cells.exists(key_of(s + 1, 0, r)) == 0) begin
-              tb_fail($sformatf("IM 0 accepted an open grant on link %0d in slot %0d and sent nothing",
+              tb_fail($sformatf(
+                      "IM 0 accepted an open grant on link %0d in slot %0d and sent nothing",
                                 r, s));
             end
           end
@@ -921,7 +780,7 @@ module tb_faults
     hot_percent = 25;
     traffic_on = 1;
     wait_slots(40);
-    dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1);
+    fabric.dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1);
     wait_slots(40);
     fault_counter(AKM_FAULT_CREDIT_PARITY, counted);
     expect_value("credit parity errors after a bad credit", counted, 1);
@@ -930,19 +789,22 @@ module tb_faults
     wait_slots(40);
     expect_at_least("cells to the port after the resync", delivered_to(port) - count_before, 1);
     restarts = resyncs.size();
-    dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1, dut.u_fault_bfm.CreditReplyEpoch);
+    fabric.dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1,
+                                           fabric.dut.u_fault_bfm.CreditReplyEpoch);
     reg_write(AKM_RESYNC_CTRL, 32'(port));
     wait_slots(60);
     collect_log();
     expect_value("replies corrupted to another epoch",
-                 dut.u_fault_bfm.count(dut.u_fault_bfm.FaultCredit), 2);
+                 fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultCredit), 2);
     expect_at_least("EvResyncTimeout entries", logged(AKM_EV_RESYNC_TIMEOUT), 1);
     expect_at_least("resyncs after the timeout restart", resyncs.size() - restarts, 2);
     count_before = delivered_to(port);
     wait_slots(40);
-    expect_at_least("cells to the port after the timeout restart", delivered_to(port) - count_before, 1);
+    expect_at_least("cells to the port after the timeout restart", delivered_to(port
+                    ) - count_before, 1);
     restarts = resyncs.size();
-    dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1, dut.u_fault_bfm.CreditReplyParity);
+    fabric.dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1,
+                                           fabric.dut.u_fault_bfm.CreditReplyParity);
     reg_write(AKM_RESYNC_CTRL, 32'(port));
     wait_slots(60);
     fault_counter(AKM_FAULT_CREDIT_PARITY, counted);
@@ -974,7 +836,8 @@ module tb_faults
     wait_slots(60);
     for (int round = 0; round < 16; round++) begin
       wait_cycles(int'($urandom_range(SlotCycles - 1)));
-      if (round % 4 == 3) reg_write(AKM_RESYNC_CTRL, AKM_RESYNC_SCOPE_ALL << AKM_RESYNC_SCOPE_SHIFT);
+      if (round % 4 == 3)
+        reg_write(AKM_RESYNC_CTRL, AKM_RESYNC_SCOPE_ALL << AKM_RESYNC_SCOPE_SHIFT);
       else reg_write(AKM_RESYNC_CTRL, 32'(port));
       wait_slots(int'($urandom_range(4, 20)));
     end
@@ -1015,12 +878,12 @@ module tb_faults
     reg_write(AKM_LINK_THRESHOLD, 32'd4);
     traffic_load = 500;
     traffic_on = 1;
-    dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (1 * K), 4);
+    fabric.dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (1 * K), 4);
     wait_slots(60);
     collect_log();
     reg_read(AKM_CM_MASK_AUTO, value);
     expect_value("CM_MASK_AUTO after errors on CM 1", int'(value), 1 << 1);
-    dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (2 * K), 4);
+    fabric.dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (2 * K), 4);
     wait_slots(60);
     collect_log();
     reg_read(AKM_CM_MASK_AUTO, value);
@@ -1049,7 +912,7 @@ module tb_faults
     traffic_load = 500;
     traffic_on = 1;
     wait_slots(30);
-    dut.u_fault_bfm.corrupt_link_source({K{1'b1}} << (central * K), 4);
+    fabric.dut.u_fault_bfm.corrupt_link_source({K{1'b1}} << (central * K), 4);
     wait_slots(80);
     collect_log();
     reg_read(AKM_CM_MASK_AUTO, value);
@@ -1074,13 +937,13 @@ module tb_faults
     traffic_on = 1;
     wait_slots(40);
     first_slot = int'(slot_number) + 2;
-    dut.u_fault_bfm.hold_idle(central * K + om, first_slot, first_slot + 31);
+    fabric.dut.u_fault_bfm.hold_idle(central * K + om, first_slot, first_slot + 31);
     wait_slots(40);
     collect_log();
     reg_read(AKM_CM_MASK_AUTO, value);
     expect_value("CM_MASK_AUTO after the held output", int'(value), 1 << central);
     expect_at_least("cells lost on the held output",
-                    dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkIdle), 3);
+                    fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkIdle), 3);
     hot_port = -1;
     wait_slots(40);
     finish(60000);
@@ -1094,7 +957,7 @@ module tb_faults
     int after_mask;
     int link_zero;
     set_sinks(ReadyAlways, 100);
-    dut.u_fault_bfm.corrupt_grants(links_of_central_zero(), -1);
+    fabric.dut.u_fault_bfm.corrupt_grants(links_of_central_zero(), -1);
     traffic_load = 200;
     traffic_on = 1;
     for (int s = 0; s < 400; s++) begin
@@ -1103,7 +966,7 @@ module tb_faults
       if (s % 8 == 7) collect_log();
       if (mask_slots.size() > 0 && int'(slot_number) > mask_boundary(0) + 4) break;
     end
-    dut.u_fault_bfm.disarm();
+    fabric.dut.u_fault_bfm.disarm();
     reg_read(AKM_CM_MASK_AUTO, value);
     expect_value("CM_MASK_AUTO after bad grants from CM 0", int'(value), 1);
     after_mask = 0;
@@ -1145,12 +1008,13 @@ module tb_faults
     target_om = 3;
     set_sinks(ReadyAlways, 100);
     resync_before = resyncs.size();
-    dut.u_fault_bfm.copy_cells(central * K + source_om, central * K + target_om, 1);
-    for (int c = 0; c < 40 && dut.u_fault_bfm.copy_budget != 0; c++) begin
+    fabric.dut.u_fault_bfm.copy_cells(central * K + source_om, central * K + target_om, 1);
+    for (int c = 0; c < 40 && fabric.dut.u_fault_bfm.copy_budget != 0; c++) begin
       send(c % P, source_om * N + c % N);
       wait_slots(6);
     end
-    expect_value("cells copied", dut.u_fault_bfm.count(dut.u_fault_bfm.FaultLinkCopy), 1);
+    expect_value("cells copied", fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkCopy),
+                 1);
     wait_slots(30);
     om_resync = 0;
     for (int e = resync_before; e < resyncs.size(); e++) begin
@@ -1181,7 +1045,8 @@ module tb_faults
     wait_slots(40);
     for (int round = 0; round < 20; round++) begin
       for (int row = 0; row < 256; row++) begin
-        dut.u_fault_bfm.flip_im_bit(0, 2 * (round % CellBeats), row, (row * 7 + round) % 256);
+        fabric.dut.u_fault_bfm.flip_im_bit(0, 2 * (round % CellBeats), row,
+                                           (row * 7 + round) % 256);
       end
       wait_slots(4);
     end
@@ -1237,9 +1102,9 @@ module tb_faults
       "sram_sbe":        test_sram_sbe();
       default:           tb_fail($sformatf("unknown test %s", test_name));
     endcase
-    errors = tb_errors + scoreboard.errors + u_apb.errors + dut.u_fabric_checker.errors;
+    errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("tb: %0d cycles simulated, %0d faults injected", cycle,
-             dut.u_fault_bfm.records.size());
+             fabric.dut.u_fault_bfm.records.size());
     if (errors == 0) begin
       $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     end else begin
