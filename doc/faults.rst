@@ -24,7 +24,7 @@ Message checks
      - IM
      - A grant with bad parity is treated as no grant and logged
        (``EvGrantParity``). The cell stays queued, and the CM output carries
-       no cell in the data slot. The event counts towards the CM's masking
+       no cell in the data slot. The grant counts towards the CM's masking
        count.
    * - accept
      - CM
@@ -84,18 +84,89 @@ because the error was made in the IM buffer.
 CM masking
 ----------
 
-The fault manager adds up, per CM, the four link error kinds of its links,
-the bad-parity grants reported by the IMs for its links, and its regular
-grants without an accept. When the sum reaches ``LINK_THRESHOLD`` and fewer
-CMs than ``AUTO_MASK_LIMIT`` are masked automatically, the CM is masked
-(``EvCmMaskAuto``). A crossing beyond the limit is only logged
-(``EvCmThreshold``) and raises the interrupt. Software masks and unmasks CMs
-through ``CM_MASK``. The effective mask, software and automatic together, is
-readable in ``CM_MASK_EFFECTIVE``.
+The fault manager keeps a masking count per CM, which decides automatic
+masking. Each error that counts is a charge, and it is counted by the unit
+that detects it, in the cycle of detection, whatever happens to its event
+later. The charges of a cycle reach the fault manager over a path of fixed
+latency, separate from the events, so the count never misses one.
 
-A mask change is broadcast to every unit in one cycle of slot ``t`` and takes
-effect at slot ``S = t + 2``. The fault manager sends at most one mask change
-per slot. From slot ``S``:
+.. list-table:: Charges of CM(r)
+   :header-rows: 1
+
+   * - error
+     - detected by
+     - detection cycle ``c``
+     - charges
+   * - grant with bad parity, or a grant that fits no request
+       (``EvGrantParity``, any reason), on LI(i,r)
+     - IM ``i``
+     - cycle 5 of the phase-2 slot
+     - 1
+   * - regular grant on LI(i,r) without an accept (``EvAcceptMismatch`` with
+       detail bit 15)
+     - CM ``r``
+     - cycle 7 of the phase-2 slot
+     - 1
+   * - CRC failure of a cell with no poisoned beat and a clean sideband
+       (``EvLinkCrc``) on LC(r,j)
+     - OM ``j``
+     - ``x + 7``
+     - 1
+   * - sideband fault (``EvLinkSideband``) on LC(r,j)
+     - OM ``j``
+     - ``x + 7``
+     - 1
+   * - lost cells (``EvLinkLost``) on LC(r,j)
+     - OM ``j``
+     - ``x``
+     - 1 for every IM in the event's detail mask
+   * - unexpected cell (``EvLinkUnexpected``) on LC(r,j)
+     - OM ``j``
+     - the cycle in which the receiver's link register holds the cell's
+       ``first`` beat (``x`` when aligned)
+     - 1
+
+Here ``x = 8s + r + 5`` is the cycle in which the receiver of LC(r,j) holds
+beat 0 of the cells of data slot ``s``. Nothing else charges a CM. In
+particular, a bad request, a bad accept, an accept that differs from an open
+grant, a poisoned cell, a bad notice and a double claim do not count. A
+corrupted regular grant therefore charges its CM twice: once as a grant error
+in the IM and once as a regular grant without an accept in the CM.
+
+A charge detected in cycle ``c`` is part of the count from cycle ``c + 4``
+on. All charges of one cycle count together, so eight lost cells detected in
+the same cycle raise the count by 8. The count is 16 bits wide and saturates.
+The link error counts of space 8 take their charges from the same path and
+change in the same cycle.
+
+When the count of a CM is at or above a non-zero ``LINK_THRESHOLD`` and the
+CM has not crossed since its count was last cleared, the CM crosses the
+threshold. One crossing is decided per cycle, lowest CM first, so a CM whose
+count reaches the threshold in cycle ``c + 4`` is decided in that cycle
+unless a lower CM is decided in it too. The decision masks the CM
+automatically (``EvCmMaskAuto``, interrupt ``CM_MASKED``) when it is not
+masked already and fewer than ``AUTO_MASK_LIMIT`` CMs are masked
+automatically. Otherwise the crossing is only logged (``EvCmThreshold``,
+interrupt ``THRESHOLD``). Both events carry the CM as location, the count as
+detail and the slot of the decision as slot stamp.
+
+An automatic mask decided in cycle ``c + 4`` changes the effective mask in
+cycle ``c + 5``. The fault manager broadcasts the new effective mask with
+``mask_update`` in cycle ``c + 6``, and the slot ``t`` of that cycle is the
+broadcast slot. The fault manager broadcasts at most one mask change per
+slot. When a change was already broadcast earlier in the slot of cycle
+``c + 6``, the new one is broadcast in cycle 0 of the next slot instead, and
+``t`` is that slot. A write of ``CM_MASK`` whose access completes in cycle
+``w`` changes the effective mask in cycle ``w + 1``, and a write of
+``CM_MASK_AUTO`` in cycle ``w + 2``. Each change is broadcast by the same rule
+in the cycle after.
+
+For example, when the lost cells of data slot ``s`` bring the count of CM(r)
+to the threshold, ``c = 8s + r + 5`` and ``c + 6 = 8s + r + 11``, so
+``t = s + 1`` for ``r`` up to 4 and ``t = s + 2`` for ``r`` of 5 or more.
+
+A mask change broadcast in slot ``t`` takes effect at slot ``S = t + 2``.
+From slot ``S``:
 
 * phase 1 in every IM excludes the masked link,
 * CM(r) issues no grant, so the phase-1 matches of slot ``S-1`` onto link
@@ -103,9 +174,22 @@ per slot. From slot ``S``:
 * the last data slot that carries cells through CM(r) is ``S``, and the OMs
   take those cells as usual.
 
-Unmasking takes effect the same way and clears the CM's error counts. Cells
-in flight on a CM when it is masked are delivered, because the CM keeps
-switching its last configurations.
+Cells in flight on a CM when it is masked are delivered, because the CM
+keeps switching its last configurations. The charges of a masked CM still
+count, so a fault that goes on until slot ``S`` keeps raising the count, but
+a CM crosses only once until its count is cleared.
+
+Unmasking takes effect the same way. When the effective mask bit of a CM
+falls in cycle ``e`` (an unmask by ``CM_MASK``, or a write of 1 to its bit in
+``CM_MASK_AUTO`` while ``CM_MASK`` leaves it unmasked), the fault manager
+clears the CM's masking count, its link error counts and its crossing in
+that cycle, so they are zero from cycle ``e + 1``. Charges detected from
+cycle ``e - 2`` on count again, and earlier ones do not. A CM can therefore be
+masked, unmasked and masked again any number of times, by software or
+automatically, and every automatic mask after an unmask needs a full
+``LINK_THRESHOLD`` of new charges. A CM that crossed without being masked
+(``EvCmThreshold``) crosses again only after its count is cleared, which a
+mask and unmask by software does.
 
 Credit resynchronization
 ------------------------
@@ -173,7 +257,93 @@ Error log
 ---------
 
 Every event carries the slot in which it was detected, stamped by the unit
-that detected it. The fault manager counts events per class, and its error
-log keeps the first 32 events not yet read, with slot, code, location and
-detail. Later events while the log is full, and events lost in a merge,
-increase the overflow count.
+that detected it. Each unit hands its events to the event merge of its
+module, the merges of all modules feed the fault manager's own merge, and
+that merge writes up to two events per cycle into the error log. The log
+holds 64 entries with slot, code, location and detail, in the order in which
+the events reach it, which need not be the order of their slot stamps.
+Software reads and releases them through the registers.
+
+Lost events
+~~~~~~~~~~~
+
+An event is lost, and counted, only in these places:
+
+.. list-table::
+   :header-rows: 1
+
+   * - place
+     - holds
+     - an event is lost when
+   * - ingress port
+     - two events
+     - it is raised while both are held and none leaves in that cycle
+   * - VOQ manager
+     - one event per source (link or VOQ) and class
+     - its source and class already hold one that has not left
+   * - link receiver
+     - one event per kind
+     - its kind already holds one that does not leave in that cycle
+   * - event merge of a module
+     - one event per unit
+     - the unit's place is full and is not emptied in that cycle
+   * - fault manager merge
+     - two events per module
+     - the module's places are full and none is emptied in that cycle
+   * - error log
+     - 64 entries
+     - it is full
+
+Every lost event is counted once. The losses before the log add to the fault
+counter of class 6 and the losses at the log to ``LOG_OVERFLOW``, so a cycle
+that loses three events adds three. Both raise the interrupt
+``LOG_OVERFLOW``. A lost event still counts in the masking count and the link
+error counts, which take their charges from the detecting units. The class
+counters of space 9 count the events that reach the fault manager.
+
+Log depth
+~~~~~~~~~
+
+The log and the queues on its way are sized for the failure of one CM under
+full load at ``K = M = N = 8``, with the reset values of ``LINK_THRESHOLD``
+(16) and ``AUTO_MASK_LIMIT`` (1), starting from an empty log and a masking
+count of zero. From data slot ``s0`` on, CM(r) delivers none of the cells it
+carries, so every notice of those slots is a lost cell.
+
+Cells. An IM sends at most one cell per data slot on LI(i,r), so CM(r)
+carries at most ``K`` = 8 cells per data slot, and 8 at full load.
+
+Events per lost cell. The receiver of LC(r,j) raises one ``EvLinkLost`` per
+data slot for every lost claim of its link, and one ``EvNoticeParity`` when
+two or more IMs claim the link in one slot, which a CM that grants an output
+twice brings about. Each claim therefore adds at most one event, and each
+lost cell adds one charge. The credits of lost cells return without events.
+
+Slots. The count reaches 8 with the cells of data slot ``s0`` and 16 with
+those of ``s0 + 1``. Those are detected in cycle ``8(s0 + 1) + r + 5``, so the
+mask is broadcast in slot ``s0 + 2`` for ``r`` up to 4 and ``s0 + 3`` for
+``r`` of 5 or more, and the last data slot ``S`` on CM(r) is ``s0 + 4`` or
+``s0 + 5``. Data slots ``s0`` to ``S`` lose cells, six slots at most.
+
+Other events. The fault manager adds one ``EvCmMaskAuto``. The masked CM
+raises no request or grant events, and its released phase-1 matches raise
+none.
+
+The failure thus logs at most 6 × 8 + 1 = 49 events. At a lower load the
+count crosses later, but fewer than ``LINK_THRESHOLD`` cells are lost before
+the data slot whose cells cross, and at most five slots of 8 follow up to
+``S``, so the failure never logs more than 15 + 40 + 1 = 56 events. The log
+holds 64.
+
+On the way, only the receivers of LC(r,j) raise events, at most two per data
+slot each, one at a time. Each OM merge passes them on as they come, because
+no other unit of the OM raises events in this case. The fault manager
+gets from each OM at most one lost and one notice event per data slot, at
+most 8 + 4 events in any cycle together with its own event, and writes two
+per cycle, so every backlog is written within 7 cycles, before the lost
+events of the next data slot arrive. No module therefore holds more than two
+events in the fault manager's merge, which is its depth.
+
+Bursts beyond this case, such as a stream of discards at every ingress port
+or cells that arrive damaged or at the wrong OM, can lose events. Each such
+loss is counted as above.

@@ -401,7 +401,12 @@ register, and one event leaves per cycle in the order of the table above, at
 the earliest two cycles after the cycle it was raised in.
 Each kind can be raised at most once per slot in normal operation, so none
 waits more than 4 cycles. A second raise of a kind while its event still
-waits is merged into the waiting event.
+waits, and does not leave in that cycle, is lost and counted.
+
+The charges of the link (the CRC and sideband faults, every lost claim and
+every unexpected cell) are reported on ``events`` in the cycle after the
+cycle in which they are raised, independent of the events, as the fault
+description sets out. A poisoned cell is not charged.
 
 Credit return
 -------------

@@ -190,7 +190,8 @@ Register map
    * - IRQ_STATUS
      - 3
      - LOG_OVERFLOW
-     - An event was not stored because the error log was full.
+     - An event was lost on its way to the error log or because the log was
+       full.
    * - CM_MASK, CM_MASK_AUTO, CM_MASK_EFFECTIVE
      - 7:0
      - MASK
@@ -234,26 +235,15 @@ stays set, so no cause is missed. The ``irq`` output is
 CM masking
 ----------
 
-The effective mask is CM_MASK or CM_MASK_AUTO and follows a write in the
-next cycle. The fault manager broadcasts a changed effective mask to every
-unit in the first cycle in which it differs from the last broadcast, but
-never twice in one slot, and the units apply it two slot boundaries later as
-the fault description states. Software clears an automatic mask by
-writing 1 to its bit in CM_MASK_AUTO. A CM whose effective bit falls from 1
-to 0 has its masking count and its link error counts cleared in the next
-cycle, and an event of that CM in that cycle is not counted.
-
-The masking count of CM ``r`` is the sum of the link error events of its
-links LC(r,j) (EvLinkCrc, EvLinkSideband, EvLinkLost, EvLinkUnexpected),
-the EvGrantParity events of the IMs on link ``r`` and the EvAcceptMismatch
-events of CM ``r`` that report a regular grant without an accept. It is 16
-bits wide and saturates. When it reaches LINK_THRESHOLD the CM crosses the
-threshold once until its count is cleared. Crossings are decided one per
-cycle, lowest CM first. A crossing CM is masked automatically
-(``EvCmMaskAuto``, IRQ_STATUS.CM_MASKED) when it is not masked already and
-fewer than AUTO_MASK_LIMIT CMs are masked automatically. Otherwise the
-crossing is only logged (``EvCmThreshold``, IRQ_STATUS.THRESHOLD). Both
-events carry the CM as location and the masking count as detail.
+The effective mask is CM_MASK or CM_MASK_AUTO. It follows a write of CM_MASK
+in the next cycle and a write of CM_MASK_AUTO in the cycle after that. The
+fault manager broadcasts a changed effective mask to every unit, never twice
+in one slot, and the units apply it two slot boundaries later. Software
+clears an automatic mask by writing 1 to its bit in CM_MASK_AUTO. The
+masking count, the threshold crossing and the automatic masks follow the
+section CM masking of the fault description, which also gives the cycle of
+each broadcast and the clearing of a CM's counts when its effective bit
+falls.
 
 Credit resynchronization
 ------------------------
@@ -393,8 +383,11 @@ Link error counts are 32 bits and are cleared when their CM is unmasked.
 Fault counters
 ~~~~~~~~~~~~~~
 
-Each counter counts the events of its class that reach the fault manager, so
-two events of one class in the same cycle count two.
+Classes 0 to 5 count the events of their class that reach the fault
+manager, so two events of one class in the same cycle count two. An event
+lost before it reaches the fault manager is not counted there. Class 6
+counts every event lost before the error log, in a unit, in a module's event
+merge or in the fault manager's merge, one for each event.
 
 .. list-table::
    :header-rows: 1
@@ -414,16 +407,17 @@ two events of one class in the same cycle count two.
    * - 5
      - credit message parity errors at an IM
    * - 6
-     - events lost in an event merge
+     - events lost before the error log
 
 Error log
 ~~~~~~~~~
 
-The error log keeps up to 32 entries in arrival order. An event that arrives
-when 32 entries are held is not stored and increments LOG_OVERFLOW instead.
-Entry ``e`` counts from the oldest entry (``e = 0``), and software removes
-entries by writing LOG_POP, so a log can be read completely and then
-released.
+The error log keeps up to 64 entries in the order in which the events reach
+it. Up to two events are stored per cycle. An event that arrives when 64
+entries are held is not stored and increments LOG_OVERFLOW instead, and of
+two events that find room for one, the second is not stored. Entry ``e``
+counts from the oldest entry (``e = 0``), and software removes entries by
+writing LOG_POP, so a log can be read completely and then released.
 
 .. list-table::
    :header-rows: 1
@@ -435,7 +429,7 @@ released.
    * - 0x00
      - LOG_COUNT
      - RO
-     - Entries held, 0 to 32.
+     - Entries held, 0 to 64.
    * - 0x01
      - LOG_OVERFLOW
      - RO
@@ -445,11 +439,11 @@ released.
      - RW
      - A write of ``n`` removes the ``min(n, LOG_COUNT)`` oldest entries. Reads
        return zero.
-   * - 0x40 + 2e
+   * - 0x40 + 2e, ``e`` 0 to 63
      - ENTRY(e) word 0
      - RO
      - [15:0] slot stamp, [21:16] event code, [31:22] location.
-   * - 0x41 + 2e
+   * - 0x41 + 2e, ``e`` 0 to 63
      - ENTRY(e) word 1
      - RO
      - [15:0] detail, [31:16] zero.

@@ -395,8 +395,11 @@ Events
 
 Each source keeps a pending bit and, from the cycle that sets it, the slot
 number of that cycle and the detail of its event. A second error of a source
-whose event is pending is merged with it and keeps the first stamp and detail.
-No pending event is dropped.
+whose event is still pending is lost, and the pending event keeps the first
+stamp and detail. The number of events lost in a cycle is reported on
+``events`` in the cycle after. Every grant error is also charged to its CM on
+``events`` in the cycle after its detection, whether its event is lost or
+not.
 
 .. list-table::
    :header-rows: 1

@@ -178,7 +178,7 @@
 #define AKM_LOG_OVERFLOW                0x01
 #define AKM_LOG_POP                     0x02
 #define AKM_LOG_ENTRY_BASE              0x40
-#define AKM_LOG_ENTRIES                 32
+#define AKM_LOG_ENTRIES                 64
 #define AKM_LOG_SLOT_SHIFT              0
 #define AKM_LOG_SLOT_MASK               0x0000FFFF
 #define AKM_LOG_CODE_SHIFT              16
@@ -240,6 +240,6 @@
 #define AKM_RESYNC(scope, index) \
   ((((scope) << 8) & AKM_RESYNC_SCOPE_MASK) | ((index) & AKM_RESYNC_INDEX_MASK))
 #define AKM_IND_LOG_ENTRY(entry, word) \
-  AKM_IND_LOG(AKM_LOG_ENTRY_BASE | (((entry) & 0x1F) << 1) | ((word) & 0x1))
+  AKM_IND_LOG(AKM_LOG_ENTRY_BASE + (((entry) & 0x3F) << 1) + ((word) & 0x1))
 
 #endif
