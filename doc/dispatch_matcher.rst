@@ -5,7 +5,7 @@ Dispatch matcher
 every slot it matches the IM's eligible VOQs to its enabled links LI(i,r),
 with up to four iterations of one grant step and one accept step, and it moves
 its arbiter pointers at the slot boundary for every regular CM grant of the
-previous matching. The CRRD and CRRD-OG builds use the link arbiters L(i,r)
+previous matching. Every pointer exists in two sets, one per matching parity. The CRRD and CRRD-OG builds use the link arbiters L(i,r)
 and VOQ arbiters of CRRD. The CMSD build uses the master arbiters ML(i,r), the
 slave arbiters SL(i,j,r) and the same VOQ arbiters. The schemes follow "Ocena
 wybranych algorytmów planowania przepływu pakietów w trzysekcyjnym polu Closa"
@@ -31,7 +31,8 @@ The module contains its own ``akm_slot_timer`` and is split into these files:
    * - ``akm_matcher_cmsd_grant``
      - Grant step of ML(i,r) and SL(i,j,r) (CMSD).
    * - ``akm_matcher_pointers``
-     - Pointer registers, boundary update and the indirect register access.
+     - Pointer registers of both sets, boundary update and the indirect
+       register access.
 
 Every arbiter is an ``akm_rr_arbiter``, which grants the first request at or
 after its pointer and wraps to index 0.
@@ -181,7 +182,7 @@ Pointers
 
    * - pointer
      - scheme
-     - count
+     - count per set
      - range
    * - P_L(i,r)
      - CRRD, CRRD-OG
@@ -200,8 +201,17 @@ Pointers
      - ``Q``
      - 0 to ``M-1``
 
-All pointers are 0 after reset. At the end of cycle 7, for every link ``r``
-with ``grant_ok[r]`` and ``v = grant_voq[r] = h*K + j``:
+Each pointer exists as set 0 and set 1. Phase 1 of slot ``s`` (matching
+``s``) reads set ``s mod 2`` in all its grant and accept steps. The grants
+that arrive in cycle 7 of slot ``s`` belong to matching ``s-1``, so the
+boundary update at the end of that cycle moves set ``(s-1) mod 2``, which is
+the set that phase 1 of slot ``s+1`` reads next. Each set therefore follows
+the reference's steps as if its own matchings ran alone. The slot number comes
+from the matcher's own slot timer, and ``phase1_set`` carries its lowest bit.
+
+All pointers of both sets are 0 after reset. At the end of cycle 7, for every
+link ``r`` with ``grant_ok[r]`` and ``v = grant_voq[r] = h*K + j``, in set
+``(s-1) mod 2``:
 
 .. list-table::
    :header-rows: 1
@@ -215,9 +225,25 @@ with ``grant_ok[r]`` and ``v = grant_voq[r] = h*K + j``:
        P_V(i,v) = (r+1) mod M
 
 The update does not depend on the iteration that made the match. Pointers
-never move on a phase-1 match alone, on an open grant or on a lost request.
-The accept step of cycle 7 in the same slot still uses the old P_V, so phase 1
-of the slot in which the update happens runs entirely on the old pointers.
+never move on a phase-1 match alone, on an open grant or on a lost request,
+and set ``s mod 2`` never moves at the end of slot ``s``.
+
+The registers hold the two sets as an active set, which the grant and accept
+steps read directly, and a standby set. At every slot boundary the standby
+set, with the update applied, becomes the active set, and the active set
+becomes the standby set unchanged. The active set is therefore set
+``s mod 2`` throughout slot ``s``, and the grant step starts from flops
+without a set select in front of the arbiters.
+
+Agreement with the CMs
+~~~~~~~~~~~~~~~~~~~~~~
+
+No message carries the set. Every IM and CM derives it from its own slot
+timer, and all timers leave reset in the same cycle, so they agree on the slot
+number. Phase 2 of slot ``s+1`` in CM(r) serves matching ``s`` and uses P_C
+set ``s mod 2``, the set that phase 1 of slot ``s`` used in every IM. The
+fabric's bound checker asserts, for every IM and CM, that the IM's
+``phase1_set`` in slot ``s`` equals the CM's ``phase2_set`` in slot ``s+1``.
 
 Indirect access
 ---------------
@@ -231,7 +257,9 @@ The pointers are read and written through indirect space 6.
      - field
    * - 15:12
      - 6 (``IndMatcher``)
-   * - 11:8
+   * - 11
+     - pointer set
+   * - 10:8
      - IM index ``i`` (``ModuleIndex``)
    * - 7:6
      - kind
@@ -263,7 +291,7 @@ The pointers are read and written through indirect space 6.
      - none
 
 A request in cycle ``T`` that carries space 6 and this IM's index is answered
-in cycle ``T+2`` with ``rsp_valid``. When the matcher is not addressed it
+in cycle ``T+2`` with ``rsp_valid``. Both sets follow the same rules. When the matcher is not addressed it
 drives ``rsp_valid``, ``rsp_error`` and ``rsp_rdata`` to zero.
 
 .. list-table::
@@ -272,13 +300,14 @@ drives ``rsp_valid``, ``rsp_error`` and ``rsp_rdata`` to zero.
    * - request
      - answer
    * - read, legal kind and index
-     - ``rsp_rdata`` is the pointer value of cycle ``T+1``, zero-extended.
-       ``rsp_error`` is 0.
+     - ``rsp_rdata`` is the value of the pointer in the addressed set in cycle
+       ``T+1``, zero-extended. ``rsp_error`` is 0.
    * - read, illegal kind or index
      - ``rsp_error`` 1, ``rsp_rdata`` 0.
    * - write, legal kind, index and value, matcher drained in cycle ``T+1``
-     - The pointer takes the value at the end of cycle ``T+1``. ``rsp_error``
-       0, ``rsp_rdata`` 0.
+     - The pointer of the addressed set takes the value at the end of cycle
+       ``T+1``, and the other set is unchanged. ``rsp_error`` 0,
+       ``rsp_rdata`` 0.
    * - write, illegal kind or index, a value at or above the pointer's range
        (all 32 bits compared), or the matcher not drained
      - Refused. No pointer changes. ``rsp_error`` 1, ``rsp_rdata`` 0.
@@ -342,9 +371,10 @@ column.
 With one iteration the CRRD example matches L(i,0) to VOQ(i,0) and L(i,2) to
 VOQ(i,3), and the second iteration matches L(i,1) to VOQ(i,4). The CMSD
 example matches L(i,0) to VOQ(i,0,0) and L(i,2) to VOQ(i,1,2), and the second
-iteration matches L(i,1) to VOQ(i,0,1). Phase 1 runs on pointers one slot old,
-so in the full fabric these states are reached only with one cell per VOQ
-(see the design review).
+iteration matches L(i,1) to VOQ(i,0,1). The preload is written to both sets,
+because the parity of the first matching after the scheduler is enabled is not
+under software control, and the pointer moves are read from the set of the
+example's matching.
 
 Bound checker
 -------------
@@ -356,11 +386,13 @@ asserts:
 * in cycle 7, at most one VOQ per link and one link per VOQ, matches only on
   enabled links and eligible VOQs, and ``voq_matched`` equal to the set of
   matched VOQs,
-* every pointer in its range, and P_SL zero in the CRRD builds,
-* every pointer change explained by ``grant_ok`` in the previous cycle 7,
-  with the value of the update rule, or by a taken write, with its value,
+* ``phase1_set`` equal to the parity of the slot as the checker counts it,
+* every pointer of both sets in its range, and P_SL zero in the CRRD builds,
+* every change of a pointer in set ``(s-1) mod 2`` explained by ``grant_ok``
+  in cycle 7 of slot ``s``, with the value of the update rule, or by a taken
+  write to that set, with its value, and no other change in either set,
 * the answer two cycles after an addressed request, zero when not addressed,
-  and the outcome of the table above, with the drain rule computed by the
-  checker itself,
+  the read value of the addressed set, and the outcome of the table above,
+  with the drain rule computed by the checker itself,
 * on the inputs, ``eligible`` and ``link_enable`` held through the slot,
   distinct in-range ``grant_voq``, and no ``grant_ok`` while drained.

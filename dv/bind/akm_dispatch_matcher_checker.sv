@@ -18,6 +18,7 @@ module akm_dispatch_matcher_checker
     input logic rst,
 
     input logic [SlotCycleWidth-1:0] slot_cycle,
+    input logic                      phase1_set,
 
     input logic [Queues-1:0]               eligible,
     input logic [ Links-1:0]               link_enable,
@@ -39,7 +40,10 @@ module akm_dispatch_matcher_checker
 
     input logic [Links-1:0][LinkPointerWidth-1:0] link_pointer,
     input logic [Queues-1:0][LinkIndexWidth-1:0] voq_pointer,
-    input logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_pointer
+    input logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_pointer,
+    input logic [Links-1:0][LinkPointerWidth-1:0] link_standby,
+    input logic [Queues-1:0][LinkIndexWidth-1:0] voq_standby,
+    input logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_standby
 );
 
   localparam logic [SlotCycleWidth-1:0] LastCycle = SlotCycleWidth'(LastSlotCycle);
@@ -54,6 +58,7 @@ module akm_dispatch_matcher_checker
   typedef struct packed {
     logic                    valid;
     logic                    write;
+    logic                    set;
     logic [1:0]              kind;
     logic [5:0]              index;
     logic [IndDataWidth-1:0] data;
@@ -65,11 +70,12 @@ module akm_dispatch_matcher_checker
   logic    addressed;
 
   assign addressed = req_valid && req_addr[15:12] == IndMatcher
-      && req_addr[11:8] == 4'(ModuleIndex);
+      && req_addr[10:8] == 3'(ModuleIndex);
 
   always_comb begin
     request_now.valid = addressed;
     request_now.write = req_write;
+    request_now.set   = req_addr[11];
     request_now.kind  = req_addr[7:6];
     request_now.index = req_addr[5:0];
     request_now.data  = req_wdata;
@@ -165,29 +171,62 @@ module akm_dispatch_matcher_checker
   a_no_grant_when_drained :
   assert property (drained_at_first |-> grant_ok == '0);
 
+  // pointer sets by number, from the active and standby registers
+  typedef logic [Links-1:0][LinkPointerWidth-1:0] link_set_t;
+  typedef logic [Queues-1:0][LinkIndexWidth-1:0] voq_set_t;
+  typedef logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_set_t;
+
+  link_set_t  [1:0] link_set;
+  voq_set_t   [1:0] voq_set;
+  slave_set_t [1:0] slave_set;
+
+  always_comb begin
+    link_set[phase1_set]   = link_pointer;
+    link_set[!phase1_set]  = link_standby;
+    voq_set[phase1_set]    = voq_pointer;
+    voq_set[!phase1_set]   = voq_standby;
+    slave_set[phase1_set]  = slave_pointer;
+    slave_set[!phase1_set] = slave_standby;
+  end
+
+  // phase 1 of slot s reads set s mod 2
+  logic slot_parity;
+
+  always_ff @(posedge clk) begin
+    if (rst) slot_parity <= 1'b0;
+    else if (slot_cycle == LastCycle) slot_parity <= !slot_parity;
+  end
+
+  a_phase1_set :
+  assert property (phase1_set == slot_parity);
+
   // pointers in range
-  for (genvar r = 0; r < Links; r++) begin : g_link_range
-    a_link_pointer_range :
-    assert property (int'(link_pointer[r]) < LinkPointerRange);
-  end
+  for (genvar set = 0; set < 2; set++) begin : g_set_range
+    for (genvar r = 0; r < Links; r++) begin : g_link_range
+      a_link_pointer_range :
+      assert property (int'(link_set[set][r]) < LinkPointerRange);
+    end
 
-  for (genvar v = 0; v < Queues; v++) begin : g_voq_range
-    a_voq_pointer_range :
-    assert property (int'(voq_pointer[v]) < Links);
-  end
+    for (genvar v = 0; v < Queues; v++) begin : g_voq_range
+      a_voq_pointer_range :
+      assert property (int'(voq_set[set][v]) < Links);
+    end
 
-  for (genvar j = 0; j < Modules; j++) begin : g_slave_range
-    for (genvar r = 0; r < Links; r++) begin : g_link
-      a_slave_pointer_range :
-      assert property (MasterSlave ? int'(slave_pointer[j][r]) < Ports : slave_pointer[j][r] == '0);
+    for (genvar j = 0; j < Modules; j++) begin : g_slave_range
+      for (genvar r = 0; r < Links; r++) begin : g_link
+        a_slave_pointer_range :
+        assert property (MasterSlave ? int'(slave_set[set][j][r]) < Ports
+            : slave_set[set][j][r] == '0);
+      end
     end
   end
 
-  // pointer moves: boundary update on grant_ok, or a taken write
-  logic [Links-1:0][LinkPointerWidth-1:0] link_expected;
-  logic [Queues-1:0][LinkIndexWidth-1:0] voq_expected;
-  logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_expected;
-  logic started;
+  // pointer moves: the grants of the matching in phase 2 move its own set at the boundary, a
+  // taken write moves the pointer it names, and nothing else moves
+  link_set_t  [1:0] link_expected;
+  voq_set_t   [1:0] voq_expected;
+  slave_set_t [1:0] slave_expected;
+  logic             started;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -197,31 +236,32 @@ module akm_dispatch_matcher_checker
       slave_expected <= '0;
     end else begin
       started        <= 1'b1;
-      link_expected  <= link_pointer;
-      voq_expected   <= voq_pointer;
-      slave_expected <= slave_pointer;
+      link_expected  <= link_set;
+      voq_expected   <= voq_set;
+      slave_expected <= slave_set;
       if (slot_cycle == LastCycle) begin
         for (int r = 0; r < Links; r++) begin
           if (grant_ok[r]) begin
             automatic int v = int'(grant_voq[r]);
             automatic int j = v % Modules;
             automatic int h = v / Modules;
+            automatic int set = int'(!slot_parity);
             if (MasterSlave) begin
-              link_expected[r]     <= LinkPointerWidth'((j + 1) % Modules);
-              slave_expected[j][r] <= MemberIndexWidth'((h + 1) % Ports);
+              link_expected[set][r]     <= LinkPointerWidth'((j + 1) % Modules);
+              slave_expected[set][j][r] <= MemberIndexWidth'((h + 1) % Ports);
             end else begin
-              link_expected[r] <= LinkPointerWidth'((v + 1) % Queues);
+              link_expected[set][r] <= LinkPointerWidth'((v + 1) % Queues);
             end
-            voq_expected[v] <= LinkIndexWidth'((r + 1) % Links);
+            voq_expected[set][v] <= LinkIndexWidth'((r + 1) % Links);
           end
         end
       end
     end
   end
 
-  logic [Links-1:0][LinkPointerWidth-1:0] link_written;
-  logic [Queues-1:0][LinkIndexWidth-1:0] voq_written;
-  logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_written;
+  link_set_t  [1:0] link_written;
+  voq_set_t   [1:0] voq_written;
+  slave_set_t [1:0] slave_written;
 
   always_comb begin
     link_written  = link_expected;
@@ -229,10 +269,16 @@ module akm_dispatch_matcher_checker
     slave_written = slave_expected;
     if (write_taken) begin
       case (request_second.kind)
-        2'd0: link_written[request_second.index] = LinkPointerWidth'(request_second.data);
-        2'd1: voq_written[request_second.index] = LinkIndexWidth'(request_second.data);
+        2'd0: begin
+          link_written[request_second.set][request_second.index] =
+              LinkPointerWidth'(request_second.data);
+        end
+        2'd1: begin
+          voq_written[request_second.set][request_second.index] =
+              LinkIndexWidth'(request_second.data);
+        end
         2'd2: begin
-          slave_written[request_second.index[5:3]][request_second.index[2:0]] =
+          slave_written[request_second.set][request_second.index[5:3]][request_second.index[2:0]] =
               MemberIndexWidth'(request_second.data);
         end
         default: ;
@@ -243,11 +289,37 @@ module akm_dispatch_matcher_checker
   a_write_when_drained :
   assert property (write_taken |-> drained_at_second);
   a_link_pointer_moves :
-  assert property (started |-> link_pointer == link_written);
+  assert property (started |-> link_set == link_written);
   a_voq_pointer_moves :
-  assert property (started |-> voq_pointer == voq_written);
+  assert property (started |-> voq_set == voq_written);
   a_slave_pointer_moves :
-  assert property (started |-> slave_pointer == slave_written);
+  assert property (started |-> slave_set == slave_written);
+
+  // read data is the named pointer of the named set one cycle after the request
+  logic [IndDataWidth-1:0] read_expected;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_expected <= '0;
+    end else begin
+      read_expected <= '0;
+      if (index_in_range(request_first.kind, request_first.index)) begin
+        case (request_first.kind)
+          2'd0: read_expected <= IndDataWidth'(link_set[request_first.set][request_first.index]);
+          2'd1: read_expected <= IndDataWidth'(voq_set[request_first.set][request_first.index]);
+          2'd2: begin
+            read_expected <= IndDataWidth'(
+                slave_set[request_first.set][request_first.index[5:3]][request_first.index[2:0]]);
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  a_read_value :
+  assert property (rsp_valid && !request_second.write && second_index_ok |->
+      rsp_rdata == read_expected);
 
   // reported grants name distinct VOQs inside the IM
   for (genvar r = 0; r < Links; r++) begin : g_grant
@@ -291,6 +363,10 @@ module akm_dispatch_matcher_checker
   cover property (slot_cycle == LastCycle && match_valid == link_enable && link_enable != '0);
   c_write_taken :
   cover property (write_taken);
+  c_write_at_boundary :
+  cover property (write_taken && $past(slot_cycle) == LastCycle);
+  c_grant_both_sets :
+  cover property (grant_ok != '0 ##8 grant_ok != '0);
   c_write_refused :
   cover property (rsp_valid && request_second.write && rsp_error);
 
@@ -306,6 +382,7 @@ bind akm_dispatch_matcher akm_dispatch_matcher_checker #(
     .clk          (clk),
     .rst          (rst),
     .slot_cycle   (slot_cycle),
+    .phase1_set   (phase1_set),
     .eligible     (match.eligible),
     .link_enable  (match.link_enable),
     .match_valid  (match.match_valid),
@@ -323,5 +400,8 @@ bind akm_dispatch_matcher akm_dispatch_matcher_checker #(
     .rsp_error    (regs.rsp_error),
     .link_pointer (link_pointer),
     .voq_pointer  (voq_pointer),
-    .slave_pointer(slave_pointer)
+    .slave_pointer(slave_pointer),
+    .link_standby (u_pointers.link_standby),
+    .voq_standby  (u_pointers.voq_standby),
+    .slave_standby(u_pointers.slave_standby)
 );

@@ -27,9 +27,10 @@ module akm_dispatch_matcher
   logic [SlotCycleWidth-1:0] slot_cycle;
   logic                      slot_last;
   // verilator lint_off UNUSEDSIGNAL
-  // phase 1 needs the slot cycle only
+  // phase 1 needs the slot cycle and the parity of the slot number only
   logic [     SlotWidth-1:0] slot_number;
   // verilator lint_on UNUSEDSIGNAL
+  logic                      phase1_set;
 
   akm_slot_timer u_slot_timer (
       .clk        (clk),
@@ -38,6 +39,10 @@ module akm_dispatch_matcher
       .slot_number(slot_number),
       .slot_last  (slot_last)
   );
+
+  // Phase 1 of slot s reads pointer set s mod 2. Every CM derives the set of its phase 2 from
+  // its own slot timer, so no message carries it.
+  assign phase1_set = slot_number[0];
 
   // pointer store
   logic [Links-1:0][LinkPointerWidth-1:0] link_pointer;
@@ -57,6 +62,7 @@ module akm_dispatch_matcher
       .clk          (clk),
       .rst          (rst),
       .slot_last    (slot_last),
+      .active_set   (phase1_set),
       .sched_enable (control.ctrl.sched_enable),
       .grant_ok     (match.grant_ok),
       .grant_voq    (match.grant_voq),
