@@ -38,6 +38,13 @@ Matching ``s`` runs phase 1 in slot ``s``, phase 2 in slot ``s+1`` and moves its
 cells in data slot ``s+2``. Phase 1 of matching ``s+1`` overlaps phase 2 of
 matching ``s``.
 
+Every arbiter keeps two pointer sets, one per matching parity. Matching ``s``
+reads and moves set ``s mod 2`` only, in phase 1 and in phase 2, so its grants
+move its set before matching ``s+2``, the next one that reads it, and each set
+follows the reference's steps as if its own matchings ran alone. The VOQ
+counters, credits and slot sample are shared by both sets. Each unit derives
+the set from the slot number of its own timer, so no message carries it.
+
 .. list-table:: Slot schedule of one matching
    :header-rows: 1
 
@@ -49,8 +56,9 @@ matching ``s``.
      - The IM registers the slot sample of eligible VOQs.
    * - s
      - 0 to 7
-     - Phase 1. Iteration ``t`` (0 to 3) grants in cycle ``2t`` and accepts in
-       cycle ``2t+1``. Iterations past the configured count do nothing.
+     - Phase 1 on pointer set ``s mod 2``. Iteration ``t`` (0 to 3) grants in
+       cycle ``2t`` and accepts in cycle ``2t+1``. Iterations past the
+       configured count do nothing.
    * - s
      - 7
      - The last accept decides the matches. The IM applies them to its
@@ -61,8 +69,8 @@ matching ``s``.
      - Requests are valid on every link LI(i,r) (``RequestCycle``).
    * - s+1
      - 1 to 3
-     - CM(r) grants each output LC(r,j) by round robin from P_C(r,j) and, in
-       CRRD-OG, assigns open grants.
+     - CM(r) grants each output LC(r,j) by round robin from P_C(r,j) of set
+       ``s mod 2`` and, in CRRD-OG, assigns open grants.
    * - s+1
      - 4
      - Grants are valid on every link (``GrantCycle``).
@@ -74,9 +82,9 @@ matching ``s``.
      - 7
      - Accepts are valid on every link (``AcceptCycle``). At the end of the
        cycle the IM applies the phase-2 outcome, then the phase-1 matches of
-       matching ``s+1``, and moves P_L and P_V (or P_ML, P_SL and P_V) for
-       every regular grant. CM(r) moves P_C(r,j) and registers the crossbar
-       configuration of data slot ``s+2``.
+       matching ``s+1``, and moves P_L and P_V (or P_ML, P_SL and P_V) of set
+       ``s mod 2`` for every regular grant. CM(r) moves P_C(r,j) of the same
+       set and registers the crossbar configuration of data slot ``s+2``.
    * - s+2
      - 0
      - Dispatch notices are valid from every IM to every OM. The VOQ manager

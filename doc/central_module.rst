@@ -31,7 +31,7 @@ Central arbiter
      - Parity and accept events of the CM, one per cycle.
    * - ``regs``
      - ``akm_reg_if.slave``
-     - Indirect space 7, pointers P_C(r,j).
+     - Indirect space 7, pointers P_C(r,j) of both sets.
    * - ``event_overflow``
      - output
      - Pulses in a cycle in which an event of this CM was lost.
@@ -52,7 +52,7 @@ Phase 2 runs as a fixed pipeline inside the slot. Every step is registered.
        captures no request.
    * - 1
      - Each LC(r,j) grants one of the requests for OM(j), the first at or after
-       P_C(r,j) in IM order.
+       P_C(r,j) of the served set in IM order.
    * - 2
      - CRRD-OG only. Outputs ``j`` below ``(K+1)/2`` without a request give
        their open grants.
@@ -63,8 +63,9 @@ Phase 2 runs as a fixed pipeline inside the slot. Every step is registered.
      - Grants are driven on every link. In every other cycle the grant is
        zero.
    * - 7
-     - Accepts are checked. At the end of the cycle P_C(r,j) moves and the
-       crossbar configuration of the next data slot is registered.
+     - Accepts are checked. At the end of the cycle P_C(r,j) of the served set
+       moves and the crossbar configuration of the next data slot is
+       registered.
 
 An open grant goes, for each output ``j`` without a request taken in
 ascending ``j``, to the first request at or after P_C(r,j) (wrapping in IM
@@ -73,7 +74,25 @@ link carries one request, every IM receives at most one grant from a CM.
 
 At the end of cycle 7, P_C(r,j) moves to one past the granted IM for every
 regular grant, whether or not the IM accepted it. Open grants never move a
-pointer. The crossbar configuration is built from all grants, regular and
+pointer.
+
+Pointer sets
+~~~~~~~~~~~~
+
+Every P_C(r,j) exists as set 0 and set 1. Phase 2 in slot ``s`` serves
+matching ``s-1`` and uses set ``(s-1) mod 2`` only, both for the output
+arbiters and for the open grants, and moves only that set. The set is the
+lowest bit of the slot number of the arbiter's own slot timer, inverted, and
+``phase2_set`` carries it. No message carries the set. All slot timers leave
+reset in the same cycle, so the set that CM(r) serves in slot ``s+1`` is the
+set that phase 1 of every IM used in slot ``s``, and the fabric's bound
+checker asserts this for every IM and CM.
+
+The registers hold an active set, which the output and open-grant arbiters
+read directly, and a standby set. At the end of cycle 7 the active set, with
+the regular grants applied, becomes the standby set, and the standby set
+becomes the active set. The arbiters therefore start from flops in every
+slot. Both sets are 0 after reset. The crossbar configuration is built from all grants, regular and
 open, and not from the accepts, so a corrupted accept cannot change what the
 crossbar carries. An open grant that the IM declines leaves its output
 configured to an idle link, which carries a zero sideband.
@@ -151,9 +170,11 @@ which is ``r`` in the fabric.
 Pointer access
 ~~~~~~~~~~~~~~
 
-P_C(r,j) is read and written through indirect space 7 as the register
-reference describes. The request is registered, the pointer is read or
-written in the next cycle, and the answer follows one cycle later. The drained
+P_C(r,j) of either set is read and written through indirect space 7 as the
+register reference describes, with ``address[11]`` selecting the set. The
+request is registered, the pointer of the addressed set is read or written in
+the next cycle, and the answer follows one cycle later. A write never changes
+the other set. The drained
 state is computed in the arbiter from ``control.ctrl.sched_enable`` with its
 own slot timer, by the same rule as STATUS.DRAINED. A write that is accepted
 never meets a pointer update, because no grant exists once the scheduler is
@@ -199,10 +220,12 @@ Checks
 ------
 
 The bound checkers compare the grants in every slot with a reference of the
-output arbiters and open grants written from the matching rules, check that
-grants appear only in the grant cycle with even parity, that pointers and the
-crossbar configuration change only at the slot boundary and follow the regular
-grants, and that indirect answers come exactly two cycles after the request.
+output arbiters and open grants written from the matching rules on the served
+set, check that grants appear only in the grant cycle with even parity, that
+the crossbar configuration changes only at the slot boundary, that the served
+set moves only by the regular grants at the slot boundary and the other set
+not at all, except by taken register writes, and that indirect answers come
+exactly two cycles after the request with the pointer of the addressed set.
 While masked, the arbiter holds no captured request, sends no grant and
 configures no crossbar output, and ``masked`` changes only at the slot
 boundary.

@@ -15,7 +15,9 @@ module akm_central_arbiter_checker
     input grant_t   [Modules-1:0]                  grant_drive,
     input logic     [Modules-1:0]                  request_valid,
     input logic     [Modules-1:0][ModuleWidth-1:0] request_output,
+    input logic                                    phase2_set,
     input logic     [Modules-1:0][ IndexWidth-1:0] pointer,
+    input logic     [Modules-1:0][ IndexWidth-1:0] pointer_standby,
 
     input logic [Modules-1:0]                  xbar_valid,
     input logic [Modules-1:0][ModuleWidth-1:0] xbar_select,
@@ -26,6 +28,7 @@ module akm_central_arbiter_checker
     input logic                    req_valid,
     input logic [IndAddrWidth-1:0] req_addr,
     input logic                    req_write,
+    input logic [IndDataWidth-1:0] req_wdata,
     input logic                    rsp_valid,
     input logic [IndDataWidth-1:0] rsp_rdata,
     input logic                    rsp_error
@@ -38,6 +41,29 @@ module akm_central_arbiter_checker
   endclocking
 
   default disable iff (rst);
+
+  // Phase 2 of slot s reads pointer set (s-1) mod 2. The sets by number are rebuilt from the
+  // active and standby registers.
+  typedef logic [Modules-1:0][IndexWidth-1:0] pointer_set_t;
+
+  logic               slot_parity;
+  logic               serve_set;
+  pointer_set_t [1:0] pointer_set;
+
+  always_ff @(posedge clk) begin
+    if (rst) slot_parity <= 1'b0;
+    else if (slot_cycle == AcceptAt) slot_parity <= !slot_parity;
+  end
+
+  assign serve_set = !slot_parity;
+
+  always_comb begin
+    pointer_set[phase2_set]  = pointer;
+    pointer_set[!phase2_set] = pointer_standby;
+  end
+
+  a_phase2_set :
+  assert property (phase2_set == serve_set);
 
   // reference output arbiters, written from the matching rules
   logic [Modules-1:0]                  expected_valid;
@@ -57,7 +83,7 @@ module akm_central_arbiter_checker
     requested       = '0;
     for (int j = 0; j < Modules; j++) begin
       for (int step = 0; step < Modules; step++) begin
-        automatic int i = (int'(pointer[j]) + step) % Modules;
+        automatic int i = (int'(pointer_set[serve_set][j]) + step) % Modules;
         if (!requested[j] && request_valid[i] && int'(request_output[i]) == j) begin
           requested[j]       = 1'b1;
           expected_valid[i]  = 1'b1;
@@ -70,7 +96,7 @@ module akm_central_arbiter_checker
       for (int j = 0; j < Modules; j++) begin
         if (!requested[j]) begin
           for (int step = 0; step < Modules; step++) begin
-            automatic int i = (int'(pointer[j]) + step) % Modules;
+            automatic int i = (int'(pointer_set[serve_set][j]) + step) % Modules;
             if (!open_taken[j] && request_valid[i] && !expected_valid[i]) begin
               open_taken[j]      = 1'b1;
               expected_valid[i]  = 1'b1;
@@ -134,7 +160,7 @@ module akm_central_arbiter_checker
 
   for (genvar j = 0; j < Modules; j++) begin : g_output
     a_pointer_range :
-    assert property (int'(pointer[j]) < Modules);
+    assert property (int'(pointer[j]) < Modules && int'(pointer_standby[j]) < Modules);
 
     a_select_range :
     assert property (xbar_valid[j] |-> int'(xbar_select[j]) < Modules);
@@ -162,7 +188,7 @@ module akm_central_arbiter_checker
   a_no_open_without_scheme :
   assert property (Scheme != int'(SchemeCrrdOg) |-> !(|expected_open));
 
-  // pointers and the crossbar configuration move only at the slot boundary
+  // the crossbar configuration moves only at the slot boundary
   a_xbar_changes_at_boundary :
   assert property (!$stable(xbar_valid) || !$stable(xbar_select) |-> $past(slot_cycle) == AcceptAt);
 
@@ -174,39 +200,13 @@ module akm_central_arbiter_checker
   ) |-> xbar_valid == expected_xbar_valid &&
       (xbar_select & expected_xbar_select) == expected_xbar_select);
 
-  a_pointer_moves_at_boundary :
-  assert property (!$stable(
-      pointer
-  ) |-> $past(
-      slot_cycle
-  ) == AcceptAt || ($past(
-      req_valid, 2
-  ) && $past(
-      req_write, 2
-  )));
-
-  for (genvar j = 0; j < Modules; j++) begin : g_pointer
-    a_pointer_follows_grants :
-    assert property ($past(
-        slot_cycle
-    ) == AcceptAt && !$past(
-        rst
-    ) && !($past(
-        req_valid, 2
-    ) && $past(
-        req_write, 2
-    )) |-> pointer[j] == (expected_move[j] ? expected_pointer[j] : $past(
-        pointer[j]
-    )));
-  end
-
   // indirect access answers exactly two cycles after its request
   logic addressed;
   logic drained;
   int   disabled_slots;
 
   assign addressed = req_valid && req_addr[15:12] == IndCentral
-      && int'(req_addr[11:8]) == CentralIndex;
+      && int'(req_addr[10:8]) == CentralIndex;
 
   always_ff @(posedge clk) begin
     if (rst || sched_enable) disabled_slots <= 0;
@@ -224,8 +224,94 @@ module akm_central_arbiter_checker
   a_write_refused_unless_drained :
   assert property (addressed && req_write && !drained ##1 !drained |-> ##1 rsp_error);
 
+  // pointer moves: regular grants move the set served at the boundary, a taken write moves the
+  // pointer it names in the set it names, and nothing else moves
+  typedef struct packed {
+    logic                    valid;
+    logic                    write;
+    logic                    set;
+    logic                    legal;
+    logic [ModuleWidth-1:0]  output_index;
+    logic [IndDataWidth-1:0] data;
+  } access_t;
+
+  access_t                         access_now;
+  access_t                         access_first;
+  access_t                         access_second;
+  logic         [IndDataWidth-1:0] read_expected;
+  logic                            write_taken;
+  pointer_set_t [             1:0] pointer_expected;
+  pointer_set_t [             1:0] pointer_written;
+  logic                            started;
+
+  always_comb begin
+    access_now.valid        = addressed;
+    access_now.write        = req_write;
+    access_now.set          = req_addr[11];
+    access_now.legal        = req_addr[7:3] == '0 && int'(req_addr[2:0]) < Modules;
+    access_now.output_index = req_addr[ModuleWidth-1:0];
+    access_now.data         = req_wdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      access_first  <= '0;
+      access_second <= '0;
+      read_expected <= '0;
+    end else begin
+      access_first  <= access_now;
+      access_second <= access_first;
+      read_expected <= '0;
+      if (access_first.legal) begin
+        read_expected <= IndDataWidth'(pointer_set[access_first.set][access_first.output_index]);
+      end
+    end
+  end
+
+  assign write_taken = rsp_valid && !rsp_error && access_second.write;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      started          <= 1'b0;
+      pointer_expected <= '0;
+    end else begin
+      started          <= 1'b1;
+      pointer_expected <= pointer_set;
+      if (slot_cycle == AcceptAt) begin
+        for (int j = 0; j < Modules; j++) begin
+          if (expected_move[j]) pointer_expected[serve_set][j] <= expected_pointer[j];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pointer_written = pointer_expected;
+    if (write_taken) begin
+      pointer_written[access_second.set][access_second.output_index] =
+          IndexWidth'(access_second.data);
+    end
+  end
+
+  a_pointer_follows_grants :
+  assert property (started |-> pointer_set == pointer_written);
+
+  a_write_taken_when_drained :
+  assert property (write_taken |-> $past(
+      drained
+  ) && access_second.legal && access_second.data < IndDataWidth'(Modules));
+
+  a_read_value :
+  assert property (rsp_valid && !access_second.write && access_second.legal |->
+      !rsp_error && rsp_rdata == read_expected);
+
+  a_illegal_refused :
+  assert property (rsp_valid && !access_second.legal |-> rsp_error && rsp_rdata == '0);
+
   c_write_taken :
   cover property (rsp_valid && !rsp_error && $past(req_write, 2));
+  c_write_at_boundary :
+  cover property (write_taken && $past(slot_cycle) == AcceptAt);
   c_write_refused :
   cover property (rsp_valid && rsp_error && $past(req_write, 2));
 
@@ -236,22 +322,25 @@ bind akm_central_arbiter akm_central_arbiter_checker #(
     .CentralIndex(CentralIndex),
     .Scheme      (Scheme)
 ) u_central_arbiter_checker (
-    .clk           (clk),
-    .rst           (rst),
-    .slot_cycle    (slot_cycle),
-    .request_in    (request_in),
-    .grant_drive   (grant_drive),
-    .request_valid (request_valid),
-    .request_output(request_output),
-    .pointer       (pointer),
-    .xbar_valid    (xbar.valid),
-    .xbar_select   (xbar.select),
-    .sched_enable  (control.ctrl.sched_enable),
-    .masked        (masked),
-    .req_valid     (regs.req_valid),
-    .req_addr      (regs.req_addr),
-    .req_write     (regs.req_write),
-    .rsp_valid     (regs.rsp_valid),
-    .rsp_rdata     (regs.rsp_rdata),
-    .rsp_error     (regs.rsp_error)
+    .clk            (clk),
+    .rst            (rst),
+    .slot_cycle     (slot_cycle),
+    .request_in     (request_in),
+    .grant_drive    (grant_drive),
+    .request_valid  (request_valid),
+    .request_output (request_output),
+    .phase2_set     (phase2_set),
+    .pointer        (pointer),
+    .pointer_standby(pointer_standby),
+    .xbar_valid     (xbar.valid),
+    .xbar_select    (xbar.select),
+    .sched_enable   (control.ctrl.sched_enable),
+    .masked         (masked),
+    .req_valid      (regs.req_valid),
+    .req_addr       (regs.req_addr),
+    .req_write      (regs.req_write),
+    .req_wdata      (regs.req_wdata),
+    .rsp_valid      (regs.rsp_valid),
+    .rsp_rdata      (regs.rsp_rdata),
+    .rsp_error      (regs.rsp_error)
 );

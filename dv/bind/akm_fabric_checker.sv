@@ -114,6 +114,46 @@ module akm_fabric_checker
     else fail($sformatf("IM %0d slot %0d, expected %0d", i, slot_number, expected_slot));
   end
 
+  // pointer set of phase 1 in IM i during slot s against phase 2 in every CM during slot s+1
+  logic [K-1:0] phase1_set;
+  logic [K-1:0] phase1_set_before;
+  logic [M-1:0] phase2_set;
+  logic         phase1_seen;
+
+  for (genvar i = 0; i < K; i++) begin : g_phase1_set
+    assign phase1_set[i] = g_im[i].u_input_module.u_dispatch_matcher.phase1_set;
+  end
+
+  for (genvar r = 0; r < M; r++) begin : g_phase2_set
+    assign phase2_set[r] = g_cm[r].u_central_module.u_central_arbiter.phase2_set;
+  end
+
+  always @(negedge clk) begin
+    if (in_reset) begin
+      phase1_seen <= 1'b0;
+    end else if (expected_cycle == SlotCycleWidth'(LastSlotCycle)) begin
+      phase1_seen       <= 1'b1;
+      phase1_set_before <= phase1_set;
+    end
+  end
+
+  for (genvar l = 0; l < K * M; l++) begin : g_check_pointer_set
+    localparam int Im = l / M;
+    localparam int Central = l % M;
+
+    a_pointer_set_agrees :
+    assert property (@(negedge clk) disable iff (in_reset)
+        phase1_seen |-> phase2_set[Central] == phase1_set_before[Im])
+    else
+      fail($sformatf(
+           "CM %0d serves pointer set %0d, IM %0d ran phase 1 on set %0d",
+           Central,
+           phase2_set[Central],
+           Im,
+           phase1_set_before[Im]
+           ));
+  end
+
   // one cell per link per slot, at the link's own phase
   for (genvar l = 0; l < K * M; l++) begin : g_check_im_link
     localparam int Im = l / M;

@@ -23,6 +23,8 @@ module akm_central_arbiter
   localparam int DrainBoundaries = 2;
   localparam int DrainCountWidth = $clog2(DrainBoundaries + 1);
   localparam int RegOffsetWidth = 8;
+  localparam int RegSetBit = 11;
+  localparam int RegInstanceLsb = 8;
 
   if (GrantCycle != RequestCycle + 4 || AcceptCycle != LastSlotCycle) begin : g_bad_schedule
     $error("central arbiter pipeline expects grants four cycles after requests");
@@ -57,8 +59,11 @@ module akm_central_arbiter
   grant_t   [        Modules-1:0]                  grant_drive;
   grant_t   [        Modules-1:0]                  grant_issued;
 
-  // pointers
+  // pointer sets, active for this slot's phase 2 and standby for the next
+  logic                                            phase2_set;
   logic     [        Modules-1:0][ IndexWidth-1:0] pointer;
+  logic     [        Modules-1:0][ IndexWidth-1:0] pointer_standby;
+  logic     [        Modules-1:0][ IndexWidth-1:0] pointer_moved;
 
   // checks and events per link
   logic     [        Modules-1:0]                  request_bad;
@@ -71,12 +76,15 @@ module akm_central_arbiter
   logic                                            reg_hit;
   logic                                            reg_stage_valid;
   logic                                            reg_stage_write;
+  logic                                            reg_stage_set;
   logic     [ RegOffsetWidth-1:0]                  reg_stage_offset;
   logic     [   IndDataWidth-1:0]                  reg_stage_wdata;
   logic                                            reg_offset_ok;
   logic                                            reg_value_ok;
   logic                                            reg_write_ok;
   logic     [     IndexWidth-1:0]                  reg_output;
+  logic                                            reg_read_active;
+  logic                                            reg_write_active;
   logic     [DrainCountWidth-1:0]                  disabled_boundaries;
   logic                                            drained;
 
@@ -94,6 +102,10 @@ module akm_central_arbiter
       .slot_number(slot_number),
       .slot_last  (slot_last)
   );
+
+  // Phase 2 of slot s serves matching s-1 and reads set (s-1) mod 2, the set that phase 1 of
+  // every IM read in slot s-1.
+  assign phase2_set = !slot_number[0];
 
   for (genvar im = 0; im < Modules; im++) begin : g_link
     assign request_in[im]  = sched[im].request;
@@ -371,17 +383,19 @@ module akm_central_arbiter
   // indirect access, answered two cycles after the request
   assign reg_hit = regs.req_valid
       && (regs.req_addr[15:12] == IndCentral)
-      && (int'(regs.req_addr[11:8]) == CentralIndex);
+      && (int'(regs.req_addr[RegInstanceLsb+:ModuleWidth]) == CentralIndex);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       reg_stage_valid  <= 1'b0;
       reg_stage_write  <= 1'b0;
+      reg_stage_set    <= 1'b0;
       reg_stage_offset <= '0;
       reg_stage_wdata  <= '0;
     end else begin
       reg_stage_valid  <= reg_hit;
       reg_stage_write  <= reg_hit && regs.req_write;
+      reg_stage_set    <= reg_hit && regs.req_addr[RegSetBit];
       reg_stage_offset <= reg_hit ? regs.req_addr[RegOffsetWidth-1:0] : '0;
       reg_stage_wdata  <= reg_hit ? regs.req_wdata : '0;
     end
@@ -393,6 +407,10 @@ module akm_central_arbiter
   assign reg_write_ok = reg_stage_valid && reg_stage_write && reg_offset_ok && reg_value_ok && drained;
   assign reg_output = IndexWidth'(reg_stage_offset[ModuleWidth-1:0]);
 
+  // set of the access before and after this edge
+  assign reg_read_active = (reg_stage_set == phase2_set);
+  assign reg_write_active = (reg_stage_set == (phase2_set ^ slot_last));
+
   always_ff @(posedge clk) begin
     if (rst) begin
       regs.rsp_valid <= 1'b0;
@@ -403,34 +421,56 @@ module akm_central_arbiter
       regs.rsp_error <= reg_stage_valid && (!reg_offset_ok
           || (reg_stage_write && (!drained || !reg_value_ok)));
       regs.rsp_rdata <= (reg_stage_valid && !reg_stage_write && reg_offset_ok) ?
-          IndDataWidth'(pointer[reg_output]) : '0;
+          IndDataWidth'(reg_read_active ? pointer[reg_output] : pointer_standby[reg_output]) : '0;
     end
   end
 
-  // pointers P_C(r,j) and crossbar configuration
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      pointer    <= '0;
-      xbar.valid <= '0;
-      xbar.select <= '0;
-    end else begin
-      if (slot_cycle == SlotCycleWidth'(AcceptCycle)) begin
-        for (int output_index = 0; output_index < Modules; output_index++) begin
-          xbar.valid[output_index]  <= 1'b0;
-          xbar.select[output_index] <= '0;
-          for (int im = 0; im < Modules; im++) begin
-            if (regular_grant[output_index][im] || open_grant[output_index][im]) begin
-              xbar.valid[output_index]  <= 1'b1;
-              xbar.select[output_index] <= ModuleWidth'(im);
-            end
-            if (regular_grant[output_index][im]) begin
-              pointer[output_index] <= (im == Modules - 1) ? '0 : IndexWidth'(im + 1);
-            end
-          end
+  // regular grants move P_C(r,j) of the active set
+  always_comb begin
+    pointer_moved = pointer;
+    for (int output_index = 0; output_index < Modules; output_index++) begin
+      for (int im = 0; im < Modules; im++) begin
+        if (regular_grant[output_index][im]) begin
+          pointer_moved[output_index] = (im == Modules - 1) ? '0 : IndexWidth'(im + 1);
         end
       end
-      if (reg_write_ok) begin
+    end
+  end
+
+  // The sets swap at every slot boundary, so the output arbiters always start from flops.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pointer         <= '0;
+      pointer_standby <= '0;
+    end else begin
+      if (slot_last) begin
+        pointer         <= pointer_standby;
+        pointer_standby <= pointer_moved;
+      end
+      if (reg_write_ok && reg_write_active) begin
         pointer[reg_output] <= IndexWidth'(reg_stage_wdata);
+      end
+      if (reg_write_ok && !reg_write_active) begin
+        pointer_standby[reg_output] <= IndexWidth'(reg_stage_wdata);
+      end
+    end
+  end
+
+  // crossbar configuration
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      xbar.valid  <= '0;
+      xbar.select <= '0;
+    end else if (slot_cycle == SlotCycleWidth'(AcceptCycle)) begin
+      for (int output_index = 0; output_index < Modules; output_index++) begin
+        xbar.valid[output_index]  <= 1'b0;
+        xbar.select[output_index] <= '0;
+        for (int im = 0; im < Modules; im++) begin
+          if (regular_grant[output_index][im] || open_grant[output_index][im]) begin
+            xbar.valid[output_index]  <= 1'b1;
+            xbar.select[output_index] <= ModuleWidth'(im);
+          end
+        end
       end
     end
   end
