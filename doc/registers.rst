@@ -285,6 +285,13 @@ A pointer write (spaces 6 and 7) while the scheduler is not drained is refused.
 The pointer keeps its value and the IND_DATA write ends with PSLVERR. A
 pointer read is always allowed.
 
+Every arbiter pointer exists twice, as set 0 and set 1, and ``address[11]``
+of spaces 6 and 7 selects the set. Matching ``s`` (phase 1 in slot ``s``)
+reads and moves set ``s mod 2`` only. Software cannot choose the parity of the
+first matching after the scheduler is enabled, so a preload that must hold for
+the next matching writes both sets alike. After a run, the state left by a
+matching is read from its own set.
+
 Indirect access
 ---------------
 
@@ -356,12 +363,12 @@ architecture: IM ``i``, CM ``r``, OM ``j``, VOQ ``v = h*K + j``, fabric port
      - kind 0 occupancy, 1 credits, 2 in flight
      - RO
    * - 6 matcher
-     - [11:8] IM ``i``, [7:6] kind, [5:0] index
+     - [11] set, [10:8] IM ``i``, [7:6] kind, [5:0] index
      - kind 0 P_L or P_ML (index ``r``), 1 P_V (index ``v``), 2 P_SL (index
        ``j*8 + r``)
      - RW when drained
    * - 7 central
-     - [11:8] CM ``r``, [2:0] ``j``
+     - [11] set, [10:8] CM ``r``, [2:0] ``j``
      - P_C(r,j)
      - RW when drained
    * - 8 link

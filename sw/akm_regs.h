@@ -104,6 +104,13 @@
 #define AKM_IND_MODULE_SHIFT            8
 #define AKM_IND_MODULE_MASK             0x0F00
 
+/* spaces 6 and 7, pointer set and module */
+#define AKM_IND_SET_SHIFT               11
+#define AKM_IND_SET_MASK                0x0800
+#define AKM_IND_POINTER_MODULE_SHIFT    8
+#define AKM_IND_POINTER_MODULE_MASK     0x0700
+#define AKM_POINTER_SETS                2
+
 /* indirect spaces */
 #define AKM_SPACE_INGRESS               0x1
 #define AKM_SPACE_EGRESS                0x2
@@ -229,9 +236,12 @@
 #define AKM_IND_OM_BUFFER(om, counter) AKM_IND(AKM_SPACE_OM_BUFFER, om, (counter) & 0x0F)
 #define AKM_IND_VOQ(im, kind, voq) \
   AKM_IND(AKM_SPACE_VOQ, im, (((kind) << 6) & 0xC0) | ((voq) & 0x3F))
-#define AKM_IND_MATCHER(im, kind, index) \
-  AKM_IND(AKM_SPACE_MATCHER, im, (((kind) << 6) & 0xC0) | ((index) & 0x3F))
-#define AKM_IND_CENTRAL(cm, om) AKM_IND(AKM_SPACE_CENTRAL, cm, (om) & 0x07)
+#define AKM_IND_POINTER(space, set, module, low) \
+  ((((space) << 12) & 0xF000) | (((set) << 11) & 0x0800) | (((module) << 8) & 0x0700) | \
+   ((low) & 0x00FF))
+#define AKM_IND_MATCHER(set, im, kind, index) \
+  AKM_IND_POINTER(AKM_SPACE_MATCHER, set, im, (((kind) << 6) & 0xC0) | ((index) & 0x3F))
+#define AKM_IND_CENTRAL(set, cm, om) AKM_IND_POINTER(AKM_SPACE_CENTRAL, set, cm, (om) & 0x07)
 #define AKM_IND_LINK(cm, om, kind) \
   AKM_IND(AKM_SPACE_LINK, cm, (((om) << 4) & 0xF0) | ((kind) & 0x0F))
 #define AKM_IND_FAULT_COUNTER(class) AKM_IND(AKM_SPACE_FAULT, AKM_FAULT_COUNTERS, (class) & 0x0F)
