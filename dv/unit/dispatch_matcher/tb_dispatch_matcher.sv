@@ -67,6 +67,7 @@ module tb_dispatch_matcher
   typedef struct {
     bit                      valid;
     bit                      write;
+    int                      set;
     int                      kind;
     int                      index;
     logic [IndDataWidth-1:0] data;
@@ -91,7 +92,7 @@ module tb_dispatch_matcher
   logic    [IndDataWidth-1:0] answer_data;
 
   function automatic logic addressed(logic valid, logic [IndAddrWidth-1:0] address);
-    return valid && address[15:12] == IndMatcher && address[11:8] == 4'(ModuleIndex);
+    return valid && address[15:12] == IndMatcher && address[10:8] == 3'(ModuleIndex);
   endfunction
 
   function automatic void clear_pipeline();
@@ -153,8 +154,9 @@ module tb_dispatch_matcher
     if (regs.rsp_valid !== 1'b1 || regs.rsp_error !== second_stage.error
         || regs.rsp_rdata !== second_stage.answer) begin
       fail($sformatf(
-           "%s kind %0d index %0d data 0x%0h: answer valid %b error %b data 0x%0h, expected error %b data 0x%0h",
+           "%s set %0d kind %0d index %0d data 0x%0h: answer valid %b error %b data 0x%0h, expected error %b data 0x%0h",
            second_stage.write ? "write" : "read",
+           second_stage.set,
            second_stage.kind,
            second_stage.index,
            second_stage.data,
@@ -179,8 +181,9 @@ module tb_dispatch_matcher
       if (take) writes_taken++;
       else writes_refused++;
     end else if (model.index_legal(first_stage.kind, first_stage.index)) begin
-      first_stage.error  = 1'b0;
-      first_stage.answer = IndDataWidth'(model.read(first_stage.kind, first_stage.index));
+      first_stage.error = 1'b0;
+      first_stage.answer =
+          IndDataWidth'(model.read(first_stage.set, first_stage.kind, first_stage.index));
     end else begin
       first_stage.error  = 1'b1;
       first_stage.answer = '0;
@@ -215,7 +218,7 @@ module tb_dispatch_matcher
 
       // phase 1
       if (c == 0) begin
-        model.clear_slot();
+        model.start_slot(slot);
         foreach (model.eligible[v]) model.eligible[v] = match.eligible[v];
         foreach (model.link_enable[r]) model.link_enable[r] = match.link_enable[r];
         model.last_iteration = int'(match.iterations_minus_one);
@@ -250,12 +253,15 @@ module tb_dispatch_matcher
         end
         slots_checked++;
       end
-      if (take) model.write(first_stage.kind, first_stage.index, int'(first_stage.data));
+      if (take) begin
+        model.write(first_stage.set, first_stage.kind, first_stage.index, int'(first_stage.data));
+      end
       second_stage = first_stage;
       first_stage  = '{default: 0};
       if (addressed(regs.req_valid, regs.req_addr)) begin
         first_stage.valid = 1'b1;
         first_stage.write = regs.req_write;
+        first_stage.set   = int'(regs.req_addr[11]);
         first_stage.kind  = int'(regs.req_addr[7:6]);
         first_stage.index = int'(regs.req_addr[5:0]);
         first_stage.data  = regs.req_wdata;
@@ -299,8 +305,8 @@ module tb_dispatch_matcher
   localparam int TrafficRandom = 1;
   localparam int TrafficDirected = 2;
 
-  function automatic logic [IndAddrWidth-1:0] pointer_address(int kind, int index);
-    return {4'(IndMatcher), 4'(ModuleIndex), 2'(kind), 6'(index)};
+  function automatic logic [IndAddrWidth-1:0] pointer_address(int set, int kind, int index);
+    return {4'(IndMatcher), 1'(set), 3'(ModuleIndex), 2'(kind), 6'(index)};
   endfunction
 
   function automatic logic [Queues-1:0] random_eligible();
@@ -357,8 +363,8 @@ module tb_dispatch_matcher
         else index = 8 * $urandom_range(Modules - 1) + $urandom_range(Links - 1);
       end
     endcase
-    address = pointer_address(kind, index);
-    if ($urandom_range(19) == 0) address[11:8] = 4'($urandom());
+    address = pointer_address($urandom_range(1), kind, index);
+    if ($urandom_range(19) == 0) address[10:8] = 3'($urandom());
     if ($urandom_range(19) == 0) address[15:12] = 4'($urandom());
     return address;
   endfunction
@@ -497,18 +503,19 @@ module tb_dispatch_matcher
     answer = answer_data;
   endtask
 
-  task automatic expect_access(input bit write, input int kind, input int index,
+  task automatic expect_access(input bit write, input int set, input int kind, input int index,
                                input logic [IndDataWidth-1:0] data, input bit error_expected,
                                input logic [IndDataWidth-1:0] answer_expected, input string what);
     logic valid;
     logic error;
     logic [IndDataWidth-1:0] answer;
-    access (write, pointer_address(kind, index), data, valid, error, answer);
+    access (write, pointer_address(set, kind, index), data, valid, error, answer);
     if (valid !== 1'b1 || error !== error_expected || answer !== answer_expected) begin
       fail($sformatf(
-           "%s: %s kind %0d index %0d data 0x%0h answered valid %b error %b data 0x%0h, expected error %b data 0x%0h",
+           "%s: %s set %0d kind %0d index %0d data 0x%0h answered valid %b error %b data 0x%0h, expected error %b data 0x%0h",
            what,
            write ? "write" : "read",
+           set,
            kind,
            index,
            data,
@@ -521,13 +528,23 @@ module tb_dispatch_matcher
     end
   endtask
 
-  task automatic expect_read(int kind, int index, int value, string what);
-    expect_access(1'b0, kind, index, '0, 1'b0, IndDataWidth'(value), what);
+  task automatic expect_read(int set, int kind, int index, int value, string what);
+    expect_access(1'b0, set, kind, index, '0, 1'b0, IndDataWidth'(value), what);
   endtask
 
-  task automatic expect_write(int kind, int index, logic [IndDataWidth-1:0] value, bit taken,
-                              string what);
-    expect_access(1'b1, kind, index, value, !taken, '0, what);
+  task automatic expect_write(int set, int kind, int index, logic [IndDataWidth-1:0] value,
+                              bit taken, string what);
+    expect_access(1'b1, set, kind, index, value, !taken, '0, what);
+  endtask
+
+  // software preloads both sets alike
+  task automatic expect_write_both(int kind, int index, logic [IndDataWidth-1:0] value, bit taken,
+                                   string what);
+    for (int set = 0; set < PointerSets; set++) expect_write(set, kind, index, value, taken, what);
+  endtask
+
+  task automatic expect_read_both(int kind, int index, int value, string what);
+    for (int set = 0; set < PointerSets; set++) expect_read(set, kind, index, value, what);
   endtask
 
   task automatic expect_silent(logic [IndAddrWidth-1:0] address, bit write, string what);
@@ -561,33 +578,48 @@ module tb_dispatch_matcher
     step();
   endtask
 
-  // pointers of every kind, each written with a random legal value
-  task automatic preload_random();
-    for (int r = 0; r < Links; r++) begin
-      expect_write(KindLink, r, $urandom_range(LinkRange - 1), 1'b1, "random preload");
-    end
-    for (int v = 0; v < Queues; v++) begin
-      expect_write(KindVoq, v, $urandom_range(Links - 1), 1'b1, "random preload");
-    end
-    if (MasterSlave) begin
-      for (int j = 0; j < Modules; j++) begin
-        for (int r = 0; r < Links; r++) begin
-          expect_write(KindSlave, 8 * j + r, $urandom_range(Ports - 1), 1'b1, "random preload");
+  // pointers of every kind, each written with a random legal value, in each set on its own or
+  // in both sets alike
+  task automatic preload_random(bit alike);
+    int value;
+    for (int set = 0; set < PointerSets; set++) begin
+      for (int r = 0; r < Links; r++) begin
+        value = (alike && set > 0) ? model.read(0, KindLink, r) : $urandom_range(LinkRange - 1);
+        expect_write(set, KindLink, r, value, 1'b1, "random preload");
+      end
+      for (int v = 0; v < Queues; v++) begin
+        value = (alike && set > 0) ? model.read(0, KindVoq, v) : $urandom_range(Links - 1);
+        expect_write(set, KindVoq, v, value, 1'b1, "random preload");
+      end
+      if (MasterSlave) begin
+        for (int j = 0; j < Modules; j++) begin
+          for (int r = 0; r < Links; r++) begin
+            value = (alike && set > 0) ? model.read(0, KindSlave, 8 * j + r) :
+                $urandom_range(Ports - 1);
+            expect_write(set, KindSlave, 8 * j + r, value, 1'b1, "random preload");
+          end
         end
       end
     end
   endtask
 
-  // every pointer read back, against the model, with the pointers held still
+  // every pointer of both sets read back, against the model, with the pointers held still
   task automatic read_all();
     traffic_mode  = TrafficOff;
     grant_percent = 0;
-    for (int r = 0; r < Links; r++) expect_read(KindLink, r, model.read(KindLink, r), "read back");
-    for (int v = 0; v < Queues; v++) expect_read(KindVoq, v, model.read(KindVoq, v), "read back");
-    if (MasterSlave) begin
-      for (int j = 0; j < Modules; j++) begin
-        for (int r = 0; r < Links; r++) begin
-          expect_read(KindSlave, 8 * j + r, model.read(KindSlave, 8 * j + r), "read back");
+    for (int set = 0; set < PointerSets; set++) begin
+      for (int r = 0; r < Links; r++) begin
+        expect_read(set, KindLink, r, model.read(set, KindLink, r), "read back");
+      end
+      for (int v = 0; v < Queues; v++) begin
+        expect_read(set, KindVoq, v, model.read(set, KindVoq, v), "read back");
+      end
+      if (MasterSlave) begin
+        for (int j = 0; j < Modules; j++) begin
+          for (int r = 0; r < Links; r++) begin
+            expect_read(set, KindSlave, 8 * j + r, model.read(set, KindSlave, 8 * j + r),
+                        "read back");
+          end
         end
       end
     end
@@ -605,7 +637,7 @@ module tb_dispatch_matcher
       if (drain_every > 0 && s % drain_every == drain_every - 1) begin
         access_percent = 0;
         drain();
-        preload_random();
+        preload_random(1'b0);
         read_all();
         resume();
       end
@@ -615,7 +647,7 @@ module tb_dispatch_matcher
 
   // worked examples of the reference, section 3, at n = m = k = 3
   task automatic example_slots(logic [Queues-1:0] sample, logic [Queues-1:0] remaining,
-                               int iterations_minus_one);
+                               int iterations_minus_one, output int matching_set);
     resume();
     traffic_mode = TrafficDirected;
     directed_eligible = sample;
@@ -624,6 +656,7 @@ module tb_dispatch_matcher
     directed_iterations = iterations_minus_one;
     grant_percent = 100;
     to_cycle(0);
+    matching_set = slot % PointerSets;
 
     // one cell per VOQ, so the matched VOQs leave the next sample
     directed_eligible = remaining;
@@ -669,6 +702,8 @@ module tb_dispatch_matcher
     int voq_zero;
     int voq_four;
     int voq_six;
+    int moved;
+    int kept;
     string what = $sformatf("crrd example, %0d iterations", iterations_minus_one + 1);
 
     reset_state();
@@ -679,23 +714,24 @@ module tb_dispatch_matcher
       voq_zero = 0;
       voq_four = 0;
       voq_six = 0;
-      expect_write(KindLink, 2, 1, 1'b1, what);
+      expect_write_both(KindLink, 2, 1, 1'b1, what);
     end else begin
-      preload_random();
+      preload_random(1'b1);
       link_start = '{pick(7, 8, 0), pick(7, 8, 0), pick(1, 2, 3)};
       voq_zero = pick(0, 2, 0);
-      voq_four = model.read(KindVoq, 4);
-      voq_six = model.read(KindVoq, 6);
-      for (int r = 0; r < 3; r++) expect_write(KindLink, r, link_start[r], 1'b1, what);
-      expect_write(KindVoq, 0, voq_zero, 1'b1, what);
+      voq_four = model.read(0, KindVoq, 4);
+      voq_six = model.read(0, KindVoq, 6);
+      for (int r = 0; r < 3; r++) expect_write_both(KindLink, r, link_start[r], 1'b1, what);
+      expect_write_both(KindVoq, 0, voq_zero, 1'b1, what);
     end
-    for (int r = 0; r < 3; r++) expect_read(KindLink, r, link_start[r], what);
-    expect_read(KindVoq, 0, voq_zero, what);
+    for (int r = 0; r < 3; r++) expect_read_both(KindLink, r, link_start[r], what);
+    expect_read_both(KindVoq, 0, voq_zero, what);
 
     // figure 2: VOQ(i,0), (i,3), (i,4) and (i,6) request every link arbiter
     example_slots(Queues'(9'b001011001),
                   (iterations_minus_one == 0) ? Queues'(9'b001010000) : Queues'(9'b001000000),
-                  iterations_minus_one);
+                  iterations_minus_one, moved);
+    kept = 1 - moved;
 
     // figure 3: L(i,0), L(i,1), L(i,2) grant VOQ 0, 0, 3
     // figure 4: VOQ(i,0) accepts L(i,0) and VOQ(i,3) accepts L(i,2)
@@ -708,19 +744,23 @@ module tb_dispatch_matcher
     end
     example_grants();
 
-    // P_L one past v and P_V one past r
-    expect_read(KindLink, 0, 1, what);
-    expect_read(KindVoq, 0, 1, what);
-    expect_read(KindLink, 2, 4, what);
-    expect_read(KindVoq, 3, 0, what);
+    // P_L one past v and P_V one past r, in the set of the example's matching only
+    expect_read(moved, KindLink, 0, 1, what);
+    expect_read(moved, KindVoq, 0, 1, what);
+    expect_read(moved, KindLink, 2, 4, what);
+    expect_read(moved, KindVoq, 3, 0, what);
     if (iterations_minus_one == 0) begin
-      expect_read(KindLink, 1, link_start[1], what);
-      expect_read(KindVoq, 4, voq_four, what);
+      expect_read(moved, KindLink, 1, link_start[1], what);
+      expect_read(moved, KindVoq, 4, voq_four, what);
     end else begin
-      expect_read(KindLink, 1, 5, what);
-      expect_read(KindVoq, 4, 2, what);
+      expect_read(moved, KindLink, 1, 5, what);
+      expect_read(moved, KindVoq, 4, 2, what);
     end
-    expect_read(KindVoq, 6, voq_six, what);
+    expect_read(moved, KindVoq, 6, voq_six, what);
+    for (int r = 0; r < 3; r++) expect_read(kept, KindLink, r, link_start[r], what);
+    expect_read(kept, KindVoq, 0, voq_zero, what);
+    expect_read(kept, KindVoq, 4, voq_four, what);
+    expect_read(kept, KindVoq, 6, voq_six, what);
   endtask
 
   task automatic cmsd_example(int iterations_minus_one, bit smallest);
@@ -728,6 +768,8 @@ module tb_dispatch_matcher
     int slave_start[2];
     int voq_zero;
     int voq_three;
+    int moved;
+    int kept;
     string what = $sformatf("cmsd example, %0d iterations", iterations_minus_one + 1);
 
     reset_state();
@@ -738,26 +780,27 @@ module tb_dispatch_matcher
       slave_start = '{0, 0};
       voq_zero = 0;
       voq_three = 0;
-      expect_write(KindLink, 2, 1, 1'b1, what);
+      expect_write_both(KindLink, 2, 1, 1'b1, what);
     end else begin
-      preload_random();
+      preload_random(1'b1);
       master_start = '{pick(2, 0, 2), pick(2, 0, 0), 1};
       slave_start = '{pick(2, 0, 2), pick(2, 0, 0)};
       voq_zero = pick(0, 2, 0);
-      voq_three = model.read(KindVoq, 3);
-      for (int r = 0; r < 3; r++) expect_write(KindLink, r, master_start[r], 1'b1, what);
-      expect_write(KindSlave, 0, slave_start[0], 1'b1, what);
-      expect_write(KindSlave, 1, slave_start[1], 1'b1, what);
-      expect_write(KindVoq, 0, voq_zero, 1'b1, what);
+      voq_three = model.read(0, KindVoq, 3);
+      for (int r = 0; r < 3; r++) expect_write_both(KindLink, r, master_start[r], 1'b1, what);
+      expect_write_both(KindSlave, 0, slave_start[0], 1'b1, what);
+      expect_write_both(KindSlave, 1, slave_start[1], 1'b1, what);
+      expect_write_both(KindVoq, 0, voq_zero, 1'b1, what);
     end
-    for (int r = 0; r < 3; r++) expect_read(KindLink, r, master_start[r], what);
-    expect_read(KindSlave, 0, slave_start[0], what);
-    expect_read(KindSlave, 1, slave_start[1], what);
-    expect_read(KindVoq, 0, voq_zero, what);
+    for (int r = 0; r < 3; r++) expect_read_both(KindLink, r, master_start[r], what);
+    expect_read_both(KindSlave, 0, slave_start[0], what);
+    expect_read_both(KindSlave, 1, slave_start[1], what);
+    expect_read_both(KindVoq, 0, voq_zero, what);
 
     // figure 5: VOQ(i,0,0), (i,0,1) and (i,1,2), so G(i,0) and G(i,1) request every ML
     example_slots(Queues'(9'b010001001), (iterations_minus_one == 0) ? Queues'(9'b000001000) : '0,
-                  iterations_minus_one);
+                  iterations_minus_one, moved);
+    kept = 1 - moved;
 
     // figure 6: ML(i,0), ML(i,1), ML(i,2) take G(i,0), G(i,0), G(i,1), and their SLs
     // grant VOQ(i,0,0), VOQ(i,0,0), VOQ(i,1,2); figure 7: VOQ(i,0,0) accepts L(i,0)
@@ -770,22 +813,172 @@ module tb_dispatch_matcher
     end
     example_grants();
 
-    // P_ML one past j, P_SL one past h, P_V one past r
-    expect_read(KindLink, 0, 1, what);
-    expect_read(KindSlave, 0, 1, what);
-    expect_read(KindVoq, 0, 1, what);
-    expect_read(KindLink, 2, 2, what);
-    expect_read(KindSlave, 8 * 1 + 2, 0, what);
-    expect_read(KindVoq, 7, 0, what);
+    // P_ML one past j, P_SL one past h, P_V one past r, in the set of the example's matching only
+    expect_read(moved, KindLink, 0, 1, what);
+    expect_read(moved, KindSlave, 0, 1, what);
+    expect_read(moved, KindVoq, 0, 1, what);
+    expect_read(moved, KindLink, 2, 2, what);
+    expect_read(moved, KindSlave, 8 * 1 + 2, 0, what);
+    expect_read(moved, KindVoq, 7, 0, what);
     if (iterations_minus_one == 0) begin
-      expect_read(KindLink, 1, master_start[1], what);
-      expect_read(KindSlave, 1, slave_start[1], what);
-      expect_read(KindVoq, 3, voq_three, what);
+      expect_read(moved, KindLink, 1, master_start[1], what);
+      expect_read(moved, KindSlave, 1, slave_start[1], what);
+      expect_read(moved, KindVoq, 3, voq_three, what);
     end else begin
-      expect_read(KindLink, 1, 1, what);
-      expect_read(KindSlave, 1, 2, what);
-      expect_read(KindVoq, 3, 2, what);
+      expect_read(moved, KindLink, 1, 1, what);
+      expect_read(moved, KindSlave, 1, 2, what);
+      expect_read(moved, KindVoq, 3, 2, what);
     end
+    for (int r = 0; r < 3; r++) expect_read(kept, KindLink, r, master_start[r], what);
+    expect_read(kept, KindSlave, 0, slave_start[0], what);
+    expect_read(kept, KindSlave, 1, slave_start[1], what);
+    expect_read(kept, KindVoq, 0, voq_zero, what);
+    expect_read(kept, KindVoq, 3, voq_three, what);
+  endtask
+
+  // Set alternation. Set 0 and set 1 are preloaded so that, with every VOQ eligible and one
+  // iteration, L(i,0) and L(i,1) grant the same VOQ, which accepts by its own set's P_V: VOQ 0
+  // takes L(i,1) on set 0, and VOQ Q-1 takes L(i,0) on set 1. Link r >= 2 takes VOQ r on set 0
+  // and VOQ Q-1-r on set 1. Two consecutive matchings run on the two sets, and only one of them
+  // is granted, which must move its own set alone.
+  function automatic int alternation_voq(int set, int r);
+    if (set == 0) return (r == 0) ? -1 : ((r == 1) ? 0 : r);
+    return (r == 1) ? -1 : ((r == 0) ? Queues - 1 : Queues - 1 - r);
+  endfunction
+
+  function automatic int alternation_link_start(int set, int r);
+    int first = (set == 0) ? 0 : Queues - 1;
+    int voq = (r < 2) ? first : alternation_voq(set, r);
+    return MasterSlave ? voq % Modules : voq;
+  endfunction
+
+  function automatic int alternation_voq_start(int set, int v);
+    bit target = (v == 0) || (v == Queues - 1);
+    if (set == 0) return target ? 1 : 0;
+    return target ? 0 : Links - 1;
+  endfunction
+
+  task automatic set_alternation(int rounds);
+    int expected_link[PointerSets][];
+    int expected_voq[PointerSets][];
+    int expected_slave[PointerSets][];
+    int first_set;
+    int granted;
+    int voq;
+    string what;
+
+    reset_state();
+    apply_reset(3);
+    foreach (expected_link[set]) begin
+      expected_link[set]  = new[Links];
+      expected_voq[set]   = new[Queues];
+      expected_slave[set] = new[8 * Modules];
+    end
+
+    for (int round = 0; round < rounds; round++) begin
+      first_set = round % PointerSets;
+      granted = (round / PointerSets) % 2;
+      what = $sformatf("set alternation, first matching on set %0d, matching %0d granted",
+                       first_set, granted + 1);
+
+      // preload
+      drain();
+      for (int set = 0; set < PointerSets; set++) begin
+        for (int r = 0; r < Links; r++) expected_link[set][r] = alternation_link_start(set, r);
+        for (int v = 0; v < Queues; v++) expected_voq[set][v] = alternation_voq_start(set, v);
+        for (int j = 0; j < Modules; j++) begin
+          for (int r = 0; r < Links; r++) expected_slave[set][8*j+r] = (set == 0) ? 0 : Ports - 1;
+        end
+        for (int r = 0; r < Links; r++) begin
+          expect_write(set, KindLink, r, expected_link[set][r], 1'b1, what);
+        end
+        for (int v = 0; v < Queues; v++) begin
+          expect_write(set, KindVoq, v, expected_voq[set][v], 1'b1, what);
+        end
+        if (MasterSlave) begin
+          for (int j = 0; j < Modules; j++) begin
+            for (int r = 0; r < Links; r++) begin
+              expect_write(set, KindSlave, 8 * j + r, expected_slave[set][8*j+r], 1'b1, what);
+            end
+          end
+        end
+      end
+
+      // two consecutive matchings from the chosen set on, with every VOQ eligible
+      directed_eligible = '1;
+      directed_links = '1;
+      iterations_mode = 0;
+      directed_iterations = 0;
+      grant_percent = 0;
+      resume();
+      if ((slot + 1) % PointerSets != first_set) to_cycle(0);
+      traffic_mode = TrafficDirected;
+      to_cycle(0);
+      for (int matching = 0; matching < 2; matching++) begin
+        if (slot % PointerSets != (first_set + matching) % PointerSets) begin
+          fail($sformatf("%s: matching %0d runs in slot %0d", what, matching + 1, slot));
+        end
+
+        // cycle 7 of this slot carries the grants of the previous matching
+        grant_percent = (matching == granted + 1) ? 100 : 0;
+        if (matching == 1) traffic_mode = TrafficOff;
+        to_cycle(0);
+        for (int r = 0; r < Links; r++) begin
+          voq = alternation_voq((first_set + matching) % PointerSets, r);
+          if (seen_valid[LastSlotCycle][r] !== (voq >= 0)
+              || (voq >= 0 && seen_voq[LastSlotCycle][r] != voq)) begin
+            fail($sformatf(
+                 "%s: matching %0d link %0d matched %b to VOQ %0d, expected %0d",
+                 what,
+                 matching + 1,
+                 r,
+                 seen_valid[LastSlotCycle][r],
+                 seen_voq[LastSlotCycle][r],
+                 voq
+                 ));
+          end
+        end
+      end
+      grant_percent = (granted == 1) ? 100 : 0;
+      to_cycle(0);
+      grant_percent = 0;
+      to_cycle(0);
+
+      // the granted matching moves its own set, by the update rule
+      begin
+        int set = (first_set + granted) % PointerSets;
+        for (int r = 0; r < Links; r++) begin
+          voq = alternation_voq(set, r);
+          if (voq >= 0) begin
+            if (MasterSlave) begin
+              expected_link[set][r] = (voq % Modules + 1) % Modules;
+              expected_slave[set][8*(voq%Modules)+r] = (voq / Modules + 1) % Ports;
+            end else begin
+              expected_link[set][r] = (voq + 1) % Queues;
+            end
+            expected_voq[set][voq] = (r + 1) % Links;
+          end
+        end
+      end
+
+      drain();
+      for (int set = 0; set < PointerSets; set++) begin
+        for (int r = 0; r < Links; r++) begin
+          expect_read(set, KindLink, r, expected_link[set][r], what);
+        end
+        for (int v = 0; v < Queues; v++) begin
+          expect_read(set, KindVoq, v, expected_voq[set][v], what);
+        end
+        if (MasterSlave) begin
+          for (int j = 0; j < Modules; j++) begin
+            for (int r = 0; r < Links; r++) begin
+              expect_read(set, KindSlave, 8 * j + r, expected_slave[set][8*j+r], what);
+            end
+          end
+        end
+      end
+    end
+    read_all();
   endtask
 
   // indirect access rules
@@ -796,37 +989,44 @@ module tb_dispatch_matcher
     apply_reset(3);
 
     what = "after reset";
-    for (int r = 0; r < Links; r++) expect_read(KindLink, r, 0, what);
-    for (int v = 0; v < Queues; v++) expect_read(KindVoq, v, 0, what);
-    if (MasterSlave) begin
-      for (int j = 0; j < Modules; j++) begin
-        for (int r = 0; r < Links; r++) expect_read(KindSlave, 8 * j + r, 0, what);
+    for (int set = 0; set < PointerSets; set++) begin
+      for (int r = 0; r < Links; r++) expect_read(set, KindLink, r, 0, what);
+      for (int v = 0; v < Queues; v++) expect_read(set, KindVoq, v, 0, what);
+      if (MasterSlave) begin
+        for (int j = 0; j < Modules; j++) begin
+          for (int r = 0; r < Links; r++) expect_read(set, KindSlave, 8 * j + r, 0, what);
+        end
       end
     end
 
     what = "illegal index";
-    expect_access(1'b0, 3, 0, '0, 1'b1, '0, what);
-    expect_access(1'b0, 3, 5, '0, 1'b1, '0, what);
-    expect_access(1'b0, KindLink, 63, '0, 1'b1, '0, what);
-    expect_access(1'b0, KindLink, Links, '0, 1'b1, '0, what);
-    if (Queues < 64) expect_access(1'b0, KindVoq, Queues, '0, 1'b1, '0, what);
-    if (!MasterSlave) begin
-      expect_access(1'b0, KindSlave, 0, '0, 1'b1, '0, what);
-    end else begin
-      if (Links < 8) expect_access(1'b0, KindSlave, Links, '0, 1'b1, '0, what);
-      if (Modules < 8) expect_access(1'b0, KindSlave, 8 * Modules, '0, 1'b1, '0, what);
+    for (int set = 0; set < PointerSets; set++) begin
+      expect_access(1'b0, set, 3, 0, '0, 1'b1, '0, what);
+      expect_access(1'b0, set, 3, 5, '0, 1'b1, '0, what);
+      expect_access(1'b0, set, KindLink, 63, '0, 1'b1, '0, what);
+      expect_access(1'b0, set, KindLink, Links, '0, 1'b1, '0, what);
+      if (Queues < 64) expect_access(1'b0, set, KindVoq, Queues, '0, 1'b1, '0, what);
+      if (!MasterSlave) begin
+        expect_access(1'b0, set, KindSlave, 0, '0, 1'b1, '0, what);
+      end else begin
+        if (Links < 8) expect_access(1'b0, set, KindSlave, Links, '0, 1'b1, '0, what);
+        if (Modules < 8) expect_access(1'b0, set, KindSlave, 8 * Modules, '0, 1'b1, '0, what);
+      end
     end
 
     what = "not addressed";
-    expect_silent({4'(IndVoq), 4'(ModuleIndex), 8'h40}, 1'b0, what);
-    expect_silent({4'(IndMatcher), 4'(ModuleIndex + 1), 8'h40}, 1'b0, what);
-    expect_silent({4'(IndMatcher), 4'(ModuleIndex + 1), 8'h40}, 1'b1, what);
+    expect_silent({4'(IndVoq), 1'b0, 3'(ModuleIndex), 8'h40}, 1'b0, what);
+    expect_silent({4'(IndVoq), 1'b1, 3'(ModuleIndex), 8'h40}, 1'b0, what);
+    expect_silent({4'(IndMatcher), 1'b0, 3'(ModuleIndex + 1), 8'h40}, 1'b0, what);
+    expect_silent({4'(IndMatcher), 1'b1, 3'(ModuleIndex + 1), 8'h40}, 1'b1, what);
 
     what = "write while running";
-    expect_write(KindLink, 0, 1, 1'b0, what);
-    expect_write(KindVoq, 0, 1, 1'b0, what);
-    expect_read(KindLink, 0, 0, what);
-    expect_read(KindVoq, 0, 0, what);
+    for (int set = 0; set < PointerSets; set++) begin
+      expect_write(set, KindLink, 0, 1, 1'b0, what);
+      expect_write(set, KindVoq, 0, 1, 1'b0, what);
+      expect_read(set, KindLink, 0, 0, what);
+      expect_read(set, KindVoq, 0, 0, what);
+    end
 
     // disabled from slot X on: a decision in cycle 7 of X+1 is refused, in cycle 0 of X+2 taken
     before_cycle(0);
@@ -834,67 +1034,76 @@ module tb_dispatch_matcher
     step();
     to_cycle(0);
     before_cycle(6);
-    requests.push_back('{1'b1, pointer_address(KindLink, 0), 32'd1});
-    requests.push_back('{1'b1, pointer_address(KindLink, 1), 32'd1});
+    requests.push_back('{1'b1, pointer_address(1, KindLink, 0), 32'd1});
+    requests.push_back('{1'b1, pointer_address(1, KindLink, 1), 32'd1});
     steps(2);
-    expect_read(KindLink, 0, 0, "write decided in the last cycle before the drain");
-    expect_read(KindLink, 1, 1, "write decided in the first drained cycle");
+    expect_read(1, KindLink, 0, 0, "write decided in the last cycle before the drain");
+    expect_read(1, KindLink, 1, 1, "write decided in the first drained cycle");
+    expect_read(0, KindLink, 1, 0, "other set of a write decided in the first drained cycle");
 
     what = "drained";
-    for (int r = 0; r < Links; r++) begin
-      value = (r + 3) % LinkRange;
-      expect_write(KindLink, r, value, 1'b1, what);
-      expect_read(KindLink, r, value, what);
-    end
-    for (int v = 0; v < Queues; v++) begin
-      value = (v + 1) % Links;
-      expect_write(KindVoq, v, value, 1'b1, what);
-      expect_read(KindVoq, v, value, what);
-    end
-    if (MasterSlave) begin
-      for (int j = 0; j < Modules; j++) begin
-        for (int r = 0; r < Links; r++) begin
-          value = (j + r + 1) % Ports;
-          expect_write(KindSlave, 8 * j + r, value, 1'b1, what);
-          expect_read(KindSlave, 8 * j + r, value, what);
+    for (int set = 0; set < PointerSets; set++) begin
+      for (int r = 0; r < Links; r++) begin
+        value = (r + 3 + 2 * set) % LinkRange;
+        expect_write(set, KindLink, r, value, 1'b1, what);
+        expect_read(set, KindLink, r, value, what);
+      end
+      for (int v = 0; v < Queues; v++) begin
+        value = (v + 1 + set) % Links;
+        expect_write(set, KindVoq, v, value, 1'b1, what);
+        expect_read(set, KindVoq, v, value, what);
+      end
+      if (MasterSlave) begin
+        for (int j = 0; j < Modules; j++) begin
+          for (int r = 0; r < Links; r++) begin
+            value = (j + r + 1 + set) % Ports;
+            expect_write(set, KindSlave, 8 * j + r, value, 1'b1, what);
+            expect_read(set, KindSlave, 8 * j + r, value, what);
+          end
         end
       end
     end
+    read_all();
 
     what = "value out of range";
-    expect_write(KindLink, 0, LinkRange, 1'b0, what);
-    expect_write(KindLink, 0, 32'h8000_0000 | 32'd1, 1'b0, what);
-    expect_write(KindLink, 0, 32'h0001_0000, 1'b0, what);
-    expect_write(KindVoq, 1, Links, 1'b0, what);
-    expect_write(KindVoq, 1, 32'hFFFF_FFFF, 1'b0, what);
-    if (MasterSlave) begin
-      expect_write(KindSlave, 0, Ports, 1'b0, what);
-      expect_write(KindSlave, 0, 32'h4000_0000, 1'b0, what);
+    for (int set = 0; set < PointerSets; set++) begin
+      expect_write(set, KindLink, 0, LinkRange, 1'b0, what);
+      expect_write(set, KindLink, 0, 32'h8000_0000 | 32'd1, 1'b0, what);
+      expect_write(set, KindLink, 0, 32'h0001_0000, 1'b0, what);
+      expect_write(set, KindVoq, 1, Links, 1'b0, what);
+      expect_write(set, KindVoq, 1, 32'hFFFF_FFFF, 1'b0, what);
+      if (MasterSlave) begin
+        expect_write(set, KindSlave, 0, Ports, 1'b0, what);
+        expect_write(set, KindSlave, 0, 32'h4000_0000, 1'b0, what);
+      end
+      expect_read(set, KindLink, 0, (3 + 2 * set) % LinkRange, what);
+      expect_read(set, KindVoq, 1, model.read(set, KindVoq, 1), what);
+      if (MasterSlave) expect_read(set, KindSlave, 0, (1 + set) % Ports, what);
+      expect_write(set, KindLink, 0, LinkRange - 1, 1'b1, what);
+      expect_write(set, KindVoq, 1, Links - 1, 1'b1, what);
+      expect_read(set, KindLink, 0, LinkRange - 1, what);
+      expect_read(set, KindVoq, 1, Links - 1, what);
     end
-    expect_read(KindLink, 0, 3 % LinkRange, what);
-    expect_read(KindVoq, 1, 2 % Links, what);
-    if (MasterSlave) expect_read(KindSlave, 0, 1 % Ports, what);
-    expect_write(KindLink, 0, LinkRange - 1, 1'b1, what);
-    expect_write(KindVoq, 1, Links - 1, 1'b1, what);
-    expect_read(KindLink, 0, LinkRange - 1, what);
-    expect_read(KindVoq, 1, Links - 1, what);
 
     what = "write to an illegal index";
-    expect_access(1'b1, 3, 0, 32'd0, 1'b1, '0, what);
-    expect_access(1'b1, KindLink, Links, 32'd0, 1'b1, '0, what);
-    if (Queues < 64) expect_access(1'b1, KindVoq, Queues, 32'd0, 1'b1, '0, what);
-    if (!MasterSlave) expect_access(1'b1, KindSlave, 0, 32'd0, 1'b1, '0, what);
-    else if (Links < 8) expect_access(1'b1, KindSlave, Links, 32'd0, 1'b1, '0, what);
+    for (int set = 0; set < PointerSets; set++) begin
+      expect_access(1'b1, set, 3, 0, 32'd0, 1'b1, '0, what);
+      expect_access(1'b1, set, KindLink, Links, 32'd0, 1'b1, '0, what);
+      if (Queues < 64) expect_access(1'b1, set, KindVoq, Queues, 32'd0, 1'b1, '0, what);
+      if (!MasterSlave) expect_access(1'b1, set, KindSlave, 0, 32'd0, 1'b1, '0, what);
+      else if (Links < 8) expect_access(1'b1, set, KindSlave, Links, 32'd0, 1'b1, '0, what);
+    end
 
     // the enable returns at slot Y: a decision in cycle 7 of Y-1 is taken, in cycle 0 of Y refused
+    value = model.read(1, KindVoq, 2);
     before_cycle(6);
-    requests.push_back('{1'b1, pointer_address(KindVoq, 2), 32'(4 % Links)});
-    requests.push_back('{1'b1, pointer_address(KindVoq, 3), 32'(5 % Links)});
+    requests.push_back('{1'b1, pointer_address(0, KindVoq, 2), 32'(4 % Links)});
+    requests.push_back('{1'b1, pointer_address(1, KindVoq, 2), 32'((value + 1) % Links)});
     steps(2);
     sched_enable = 1'b1;
     step();
-    expect_read(KindVoq, 2, 4 % Links, "write decided in the last drained cycle");
-    expect_read(KindVoq, 3, 4 % Links, "write decided in the cycle the enable returns");
+    expect_read(0, KindVoq, 2, 4 % Links, "write decided in the last drained cycle");
+    expect_read(1, KindVoq, 2, value, "write decided in the cycle the enable returns");
 
     // one clean slot is not enough
     before_cycle(0);
@@ -907,7 +1116,8 @@ module tb_dispatch_matcher
     sched_enable = 1'b0;
     step();
     before_cycle(0);
-    expect_write(KindVoq, 4, 0, 1'b0, "write after one clean slot");
+    expect_write(0, KindVoq, 4, 0, 1'b0, "write after one clean slot");
+    expect_write(1, KindVoq, 4, 0, 1'b0, "write after one clean slot");
 
     // a disable in mid-slot leaves that slot unclean
     before_cycle(0);
@@ -918,11 +1128,13 @@ module tb_dispatch_matcher
     step();
     to_cycle(0);
     before_cycle(7);
-    expect_write(KindVoq, 4, 6 % Links, 1'b0, "write decided at the start of the second slot off");
+    expect_write(0, KindVoq, 4, 6 % Links, 1'b0,
+                 "write decided at the start of the second slot off");
     before_cycle(7);
-    expect_write(KindVoq, 5, 7 % Links, 1'b1, "write decided at the start of the third slot off");
-    expect_read(KindVoq, 4, 5 % Links, "after the mid-slot disable");
-    expect_read(KindVoq, 5, 7 % Links, "after the mid-slot disable");
+    expect_write(0, KindVoq, 5, 7 % Links, 1'b1,
+                 "write decided at the start of the third slot off");
+    expect_read(0, KindVoq, 4, 5 % Links, "after the mid-slot disable");
+    expect_read(0, KindVoq, 5, 7 % Links, "after the mid-slot disable");
 
     // an enable pulse of one cycle restarts the count
     before_cycle(4);
@@ -930,12 +1142,26 @@ module tb_dispatch_matcher
     step();
     sched_enable = 1'b0;
     step();
-    expect_write(KindVoq, 6, 8 % Links, 1'b0, "write in the slot of an enable pulse");
+    expect_write(0, KindVoq, 6, 8 % Links, 1'b0, "write in the slot of an enable pulse");
     before_cycle(0);
-    expect_write(KindVoq, 6, 8 % Links, 1'b0, "write one clean slot after an enable pulse");
+    expect_write(0, KindVoq, 6, 8 % Links, 1'b0, "write one clean slot after an enable pulse");
     before_cycle(0);
-    expect_write(KindVoq, 6, 8 % Links, 1'b1, "write two clean slots after an enable pulse");
-    expect_read(KindVoq, 6, 8 % Links, "after the enable pulse");
+    expect_write(0, KindVoq, 6, 8 % Links, 1'b1, "write two clean slots after an enable pulse");
+    expect_read(0, KindVoq, 6, 8 % Links, "after the enable pulse");
+
+    // a write decided in every slot cycle lands in the set it names and leaves the other
+    for (int c = 0; c < SlotCycles; c++) begin
+      for (int set = 0; set < PointerSets; set++) begin
+        what  = $sformatf("write to set %0d decided in slot cycle %0d", set, c);
+        value = model.read(set, KindVoq, c % Queues);
+        before_cycle((c + SlotCycles - 1) % SlotCycles);
+        requests.push_back('{1'b1, pointer_address(set, KindVoq, c % Queues),
+                           32'((value + 1) % Links)});
+        steps(3);
+        expect_read(set, KindVoq, c % Queues, (value + 1) % Links, what);
+        expect_read(1 - set, KindVoq, c % Queues, model.read(1 - set, KindVoq, c % Queues), what);
+      end
+    end
 
     // matching from the written state
     resume();
@@ -953,8 +1179,8 @@ module tb_dispatch_matcher
 
       // a read just before the reset and a write in its first cycle, both dropped
       before_cycle(round % SlotCycles);
-      requests.push_back('{1'b0, pointer_address(KindLink, 0), 32'd0});
-      requests.push_back('{1'b1, pointer_address(KindLink, 0), 32'd0});
+      requests.push_back('{1'b0, pointer_address(round % 2, KindLink, 0), 32'd0});
+      requests.push_back('{1'b1, pointer_address(round % 2, KindLink, 0), 32'd0});
       step();
       length = 1 + $urandom_range(2);
       reset_hold = length;
@@ -965,8 +1191,8 @@ module tb_dispatch_matcher
 
       // accesses in the first two cycles after reset
       before_cycle(0);
-      requests.push_back('{1'b0, pointer_address(KindLink, round % Links), 32'd0});
-      requests.push_back('{1'b1, pointer_address(KindVoq, round % Queues), 32'd1});
+      requests.push_back('{1'b0, pointer_address(round % 2, KindLink, round % Links), 32'd0});
+      requests.push_back('{1'b1, pointer_address(1 - round % 2, KindVoq, round % Queues), 32'd1});
       step();
       if (cycle != 0 || slot != 0) fail("first cycle after reset is not cycle 0 of slot 0");
       steps(2);
@@ -997,9 +1223,11 @@ module tb_dispatch_matcher
         to_cycle(0);
         before_cycle(7);
         if (slot != 1) fail($sformatf("drain check expected in slot 1, now slot %0d", slot));
-        expect_write(KindVoq, 0, 1, 1'b0, "write decided in slot 2, scheduler off since reset");
+        expect_write(round % 2, KindVoq, 0, 1, 1'b0,
+                     "write decided in slot 2, scheduler off since reset");
         before_cycle(7);
-        expect_write(KindVoq, 0, 1, 1'b1, "write decided in slot 3, scheduler off since reset");
+        expect_write(round % 2, KindVoq, 0, 1, 1'b1,
+                     "write decided in slot 3, scheduler off since reset");
         resume();
       end
       read_all();
@@ -1087,10 +1315,17 @@ module tb_dispatch_matcher
         else pointer_access();
       end
       "reset_mid": reset_checks();
+      "set_alternation": begin
+        if (Links < 2 || (MasterSlave && Links > Modules) || Links >= Queues) begin
+          fail("the set alternation test needs 2 to K links in CMSD and fewer links than VOQs");
+        end else begin
+          set_alternation(8);
+        end
+      end
       "random_init": begin
         apply_reset(2);
-        requests.push_back('{1'b0, pointer_address(KindVoq, Queues - 1), 32'd0});
-        requests.push_back('{1'b1, pointer_address(KindLink, 0), 32'd0});
+        requests.push_back('{1'b0, pointer_address(1, KindVoq, Queues - 1), 32'd0});
+        requests.push_back('{1'b1, pointer_address(0, KindLink, 0), 32'd0});
         random_traffic(slot_count / 4, 200);
         read_all();
       end

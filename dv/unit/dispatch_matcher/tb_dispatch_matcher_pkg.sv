@@ -4,6 +4,7 @@ package tb_dispatch_matcher_pkg;
   localparam int KindLink = 0;
   localparam int KindVoq = 1;
   localparam int KindSlave = 2;
+  localparam int PointerSets = 2;
 
   // phase-1 reference model of one IM
   class matcher_model;
@@ -13,19 +14,22 @@ package tb_dispatch_matcher_pkg;
     int queues;
     bit master_slave;
 
-    // pointers: P_L or P_ML per link, P_V per VOQ, P_SL at j*links + r
-    int link_pointer   [];
-    int voq_pointer    [];
-    int slave_pointer  [];
+    // pointers per set: P_L or P_ML per link, P_V per VOQ, P_SL at j*links + r
+    int link_pointer   [PointerSets][];
+    int voq_pointer    [PointerSets][];
+    int slave_pointer  [PointerSets][];
+
+    // phase 1 of slot s reads set s mod 2, and the boundary update at its end moves the other
+    int phase1_set;
 
     // slot state
-    bit eligible       [];
-    bit link_enable    [];
+    bit eligible       [         ];
+    bit link_enable    [         ];
     int last_iteration;
-    bit link_matched   [];
-    bit voq_granted    [];
-    int last_grant     [];
-    bit step_granting  [];
+    bit link_matched   [         ];
+    bit voq_granted    [         ];
+    int last_grant     [         ];
+    bit step_granting  [         ];
 
     function new(int modules, int ports, int links, int scheme);
       this.modules = modules;
@@ -33,9 +37,11 @@ package tb_dispatch_matcher_pkg;
       this.links = links;
       this.queues = modules * ports;
       this.master_slave = (scheme == int'(SchemeCmsd));
-      link_pointer = new[links];
-      voq_pointer = new[queues];
-      slave_pointer = new[modules * links];
+      foreach (link_pointer[set]) begin
+        link_pointer[set]  = new[links];
+        voq_pointer[set]   = new[queues];
+        slave_pointer[set] = new[modules * links];
+      end
       eligible = new[queues];
       link_enable = new[links];
       link_matched = new[links];
@@ -46,13 +52,20 @@ package tb_dispatch_matcher_pkg;
     endfunction
 
     function void reset();
-      foreach (link_pointer[r]) link_pointer[r] = 0;
-      foreach (voq_pointer[v]) voq_pointer[v] = 0;
-      foreach (slave_pointer[s]) slave_pointer[s] = 0;
+      foreach (link_pointer[set, r]) link_pointer[set][r] = 0;
+      foreach (voq_pointer[set, v]) voq_pointer[set][v] = 0;
+      foreach (slave_pointer[set, s]) slave_pointer[set][s] = 0;
+      phase1_set = 0;
       foreach (last_grant[r]) last_grant[r] = 0;
       foreach (eligible[v]) eligible[v] = 1'b0;
       foreach (link_enable[r]) link_enable[r] = 1'b0;
       last_iteration = 0;
+      clear_slot();
+    endfunction
+
+    // slot number of the phase 1 that starts
+    function void start_slot(int slot);
+      phase1_set = slot % PointerSets;
       clear_slot();
     endfunction
 
@@ -110,7 +123,7 @@ package tb_dispatch_matcher_pkg;
       bit requests[];
       requests = new[queues];
       for (int v = 0; v < queues; v++) requests[v] = voq_available(v);
-      return round_robin(requests, link_pointer[r]);
+      return round_robin(requests, link_pointer[phase1_set][r]);
     endfunction
 
     function int master_slave_grant(int r);
@@ -124,10 +137,10 @@ package tb_dispatch_matcher_pkg;
         groups[j] = 1'b0;
         for (int h = 0; h < ports; h++) groups[j] |= voq_available(h * modules + j);
       end
-      group = round_robin(groups, link_pointer[r]);
+      group = round_robin(groups, link_pointer[phase1_set][r]);
       if (group < 0) return -1;
       for (int h = 0; h < ports; h++) members[h] = voq_available(h * modules + group);
-      member = round_robin(members, slave_pointer[group*links+r]);
+      member = round_robin(members, slave_pointer[phase1_set][group*links+r]);
       return member * modules + group;
     endfunction
 
@@ -138,26 +151,28 @@ package tb_dispatch_matcher_pkg;
         int chosen;
         offers = new[links];
         for (int r = 0; r < links; r++) offers[r] = step_granting[r] && last_grant[r] == v;
-        chosen = round_robin(offers, voq_pointer[v]);
+        chosen = round_robin(offers, voq_pointer[phase1_set][v]);
         if (chosen >= 0) link_matched[chosen] = 1'b1;
       end
       foreach (step_granting[r]) step_granting[r] = 1'b0;
     endfunction
 
-    // pointer moves of the regular grants reported in cycle 7
+    // pointer moves of the regular grants reported in cycle 7, which belong to the matching of
+    // the previous slot and so to the set that phase 1 does not read in this slot
     function void boundary_update(bit grant_ok[], int grant_voq[]);
+      int set = 1 - phase1_set;
       for (int r = 0; r < links; r++) begin
         if (grant_ok[r]) begin
           int v = grant_voq[r];
           int j = v % modules;
           int h = v / modules;
           if (master_slave) begin
-            link_pointer[r] = (j + 1) % modules;
-            slave_pointer[j*links+r] = (h + 1) % ports;
+            link_pointer[set][r] = (j + 1) % modules;
+            slave_pointer[set][j*links+r] = (h + 1) % ports;
           end else begin
-            link_pointer[r] = (v + 1) % queues;
+            link_pointer[set][r] = (v + 1) % queues;
           end
-          voq_pointer[v] = (r + 1) % links;
+          voq_pointer[set][v] = (r + 1) % links;
         end
       end
     endfunction
@@ -181,20 +196,20 @@ package tb_dispatch_matcher_pkg;
       endcase
     endfunction
 
-    function int read(int kind, int index);
+    function int read(int set, int kind, int index);
       case (kind)
-        KindLink:  return link_pointer[index];
-        KindVoq:   return voq_pointer[index];
-        KindSlave: return slave_pointer[(index/8)*links+index%8];
+        KindLink:  return link_pointer[set][index];
+        KindVoq:   return voq_pointer[set][index];
+        KindSlave: return slave_pointer[set][(index/8)*links+index%8];
         default:   return 0;
       endcase
     endfunction
 
-    function void write(int kind, int index, int value);
+    function void write(int set, int kind, int index, int value);
       case (kind)
-        KindLink:  link_pointer[index] = value;
-        KindVoq:   voq_pointer[index] = value;
-        KindSlave: slave_pointer[(index/8)*links+index%8] = value;
+        KindLink:  link_pointer[set][index] = value;
+        KindVoq:   voq_pointer[set][index] = value;
+        KindSlave: slave_pointer[set][(index/8)*links+index%8] = value;
         default:   ;
       endcase
     endfunction
