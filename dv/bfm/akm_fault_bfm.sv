@@ -4,6 +4,7 @@ module akm_fault_bfm
     parameter int N = 8,
     parameter int M = 8,
     parameter int K = 8,
+    parameter int ImCapacity = ImCellCapacity,
     localparam int P = N * K,
     localparam int SchedLinks = K * M,
     localparam int CentralLinks = M * K,
@@ -188,12 +189,18 @@ module akm_fault_bfm
     flip_module = -1;
   endtask
 
+  // a bank of more than 256 rows is a column of 256-row macro pairs
+  localparam int FlipPairRows = 256;
+  localparam int FlipPairs = (ImCapacity / 2 + FlipPairRows - 1) / FlipPairRows;
+
   for (genvar i = 0; i < K; i++) begin : g_flip_module
     for (genvar b = 0; b < Banks; b++) begin : g_flip_bank
-      always @(flip_request) begin
-        if (flip_module == i && flip_bank == b) begin
-          g_im[i].u_input_module.u_cell_buffer.gen_bank[b].u_ram.gen_wide[0].gen_macro.u_macro
-              .flip_bit(flip_row, flip_column);
+      for (genvar pair = 0; pair < FlipPairs; pair++) begin : g_flip_pair
+        always @(flip_request) begin
+          if (flip_module == i && flip_bank == b && flip_row / FlipPairRows == pair) begin
+            g_im[i].u_input_module.u_cell_buffer.gen_bank[b].u_ram.gen_pair[pair].gen_wide[0]
+                .gen_macro.u_macro.flip_bit(flip_row % FlipPairRows, flip_column);
+          end
         end
       end
     end

@@ -1,7 +1,8 @@
 bind akm_fabric akm_fault_bfm #(
     .N(N),
     .M(M),
-    .K(K)
+    .K(K),
+    .ImCapacity(ImCapacity)
 ) u_fault_bfm (
     .clk  (clk),
     .rst_n(rst_n)

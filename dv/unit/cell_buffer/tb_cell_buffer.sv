@@ -5,7 +5,7 @@ module tb_cell_buffer
     parameter int Writers = 8,
     parameter int Readers = 8,
     parameter int Queues = 64,
-    parameter int Capacity = 512,
+    parameter int Capacity = ImCellCapacity,
     parameter int TagWidth = 1,
     parameter bit OutputMode = 1'b0,
     parameter int WriterPhaseOffset = 0,
@@ -20,6 +20,8 @@ module tb_cell_buffer
   localparam int IndInstance = 5;
   localparam int CodeWidth = EccDataWidth + EccCheckWidth;
   localparam int WideColumns = 256;
+  localparam int MacroRows = (LaneRows > 64) ? 256 : 64;
+  localparam int MacroPairs = (LaneRows + MacroRows - 1) / MacroRows;
   // word bits 284 to 287 of a 64-row bank sit in flops without a flip hook
   localparam int HookColumns = (LaneRows > 64) ? BankWordWidth : 284;
 
@@ -849,80 +851,36 @@ module tb_cell_buffer
   endfunction
 
   // errors injected through the bank models, between clock edges
-  task automatic flip_bank(int bank, int column);
-    for (int row = 0; row < LaneRows; row++) begin
-      if (column < WideColumns) begin
-        case (bank)
-          0: u_dut.gen_bank[0].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          1: u_dut.gen_bank[1].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          2: u_dut.gen_bank[2].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          3: u_dut.gen_bank[3].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          4: u_dut.gen_bank[4].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          5: u_dut.gen_bank[5].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          6: u_dut.gen_bank[6].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          7: u_dut.gen_bank[7].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          8: u_dut.gen_bank[8].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          9: u_dut.gen_bank[9].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          10: u_dut.gen_bank[10].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          11: u_dut.gen_bank[11].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          12: u_dut.gen_bank[12].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          13: u_dut.gen_bank[13].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          14: u_dut.gen_bank[14].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-          default: u_dut.gen_bank[15].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(row, column);
-        endcase
-      end else begin
-        case (bank)
-          0:
-          u_dut.gen_bank[0].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          1:
-          u_dut.gen_bank[1].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          2:
-          u_dut.gen_bank[2].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          3:
-          u_dut.gen_bank[3].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          4:
-          u_dut.gen_bank[4].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          5:
-          u_dut.gen_bank[5].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          6:
-          u_dut.gen_bank[6].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          7:
-          u_dut.gen_bank[7].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          8:
-          u_dut.gen_bank[8].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          9:
-          u_dut.gen_bank[9].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                           column - WideColumns);
-          10:
-          u_dut.gen_bank[10].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                            column - WideColumns);
-          11:
-          u_dut.gen_bank[11].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                            column - WideColumns);
-          12:
-          u_dut.gen_bank[12].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                            column - WideColumns);
-          13:
-          u_dut.gen_bank[13].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                            column - WideColumns);
-          14:
-          u_dut.gen_bank[14].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                            column - WideColumns);
-          default:
-          u_dut.gen_bank[15].u_ram.gen_narrow[0].gen_macro.u_macro.flip_bit(row,
-                                                                            column - WideColumns);
-        endcase
+  int   flip_bank_index;
+  int   flip_column;
+  event flip_event;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_flip_bank
+    for (genvar pair = 0; pair < MacroPairs; pair++) begin : g_flip_pair
+      localparam int PairRows = (LaneRows - pair * MacroRows < MacroRows) ?
+          LaneRows - pair * MacroRows : MacroRows;
+
+      always @(flip_event) begin
+        if (flip_bank_index == bank) begin
+          for (int row = 0; row < PairRows; row++) begin
+            if (flip_column < WideColumns) begin
+              u_dut.gen_bank[bank].u_ram.gen_pair[pair].gen_wide[0].gen_macro.u_macro.flip_bit(
+                  row, flip_column);
+            end else begin
+              u_dut.gen_bank[bank].u_ram.gen_pair[pair].gen_narrow[0].gen_macro.u_macro.flip_bit(
+                  row, flip_column - WideColumns);
+            end
+          end
+        end
       end
     end
+  end
+
+  task automatic flip_bank(int bank, int column);
+    flip_bank_index = bank;
+    flip_column = column;
+    ->flip_event;
+    #0;
   endtask
 
   // a stored beat is hit when it was written before this cycle and is read in it or later
