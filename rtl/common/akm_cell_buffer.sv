@@ -4,7 +4,7 @@ module akm_cell_buffer
     parameter int Writers = 8,
     parameter int Readers = 8,
     parameter int Queues = 64,
-    parameter int Capacity = 512,  // cells, even; rows per lane = Capacity/2
+    parameter int Capacity = ImCellCapacity,  // cells, even; rows per lane = Capacity/2
     parameter int TagWidth = 1,
     parameter bit OutputMode = 1'b0,  // 0: IM (reservations), 1: OM (reader skip)
     parameter int WriterPhaseOffset = 0,  // writer w has phase (w + offset) mod 8

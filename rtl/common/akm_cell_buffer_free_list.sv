@@ -15,24 +15,39 @@ module akm_cell_buffer_free_list #(
 
   localparam logic [RowWidth-1:0] LastIndex = RowWidth'(Rows - 1);
 
+  logic                fresh_left;
+  logic [RowWidth-1:0] fresh_row;
   logic [RowWidth-1:0] rows          [Rows];
   logic [RowWidth-1:0] read_pointer;
   logic [RowWidth-1:0] write_pointer;
   logic                pop_taken;
   logic                push_taken;
+  logic                fresh_taken;
+  logic                fifo_taken;
 
-  assign empty      = (count == '0);
-  assign head_row   = rows[read_pointer];
-  assign pop_taken  = pop && !empty;
-  assign push_taken = push && (count != CountWidth'(Rows));
+  assign empty       = (count == '0);
+  assign pop_taken   = pop && !empty;
+  assign push_taken  = push && (count != CountWidth'(Rows));
+  assign fresh_taken = pop_taken && fresh_left;
+  assign fifo_taken  = pop_taken && !fresh_left;
 
-  // every row is free after reset, in ascending order
+  // Rows never allocated since reset come from a counter, and freed rows
+  // queue behind it, so the row store needs no reset fill.
+  assign head_row    = fresh_left ? fresh_row : rows[read_pointer];
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      for (int index = 0; index < Rows; index++) rows[index] <= RowWidth'(index);
-    end else if (push_taken) begin
-      rows[write_pointer] <= push_row;
+      fresh_left <= 1'b1;
+      fresh_row  <= '0;
+    end else if (fresh_taken) begin
+      fresh_left <= (fresh_row != LastIndex);
+      fresh_row  <= fresh_row + 1'b1;
     end
+  end
+
+  // freed rows
+  always_ff @(posedge clk) begin
+    if (push_taken) rows[write_pointer] <= push_row;
   end
 
   always_ff @(posedge clk) begin
@@ -41,7 +56,7 @@ module akm_cell_buffer_free_list #(
       write_pointer <= '0;
       count         <= CountWidth'(Rows);
     end else begin
-      if (pop_taken) read_pointer <= (read_pointer == LastIndex) ? '0 : read_pointer + 1'b1;
+      if (fifo_taken) read_pointer <= (read_pointer == LastIndex) ? '0 : read_pointer + 1'b1;
       if (push_taken) write_pointer <= (write_pointer == LastIndex) ? '0 : write_pointer + 1'b1;
       count <= count + CountWidth'(push_taken) - CountWidth'(pop_taken);
     end

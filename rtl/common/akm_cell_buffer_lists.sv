@@ -83,15 +83,14 @@ module akm_cell_buffer_lists #(
   end
 
   // next pointers, written at the old tail
-  // each lane keeps its own array, so neither passes the memory size that synthesis maps to RAM
+  // A next pointer is read only after the enqueue behind its cell wrote it,
+  // so the array has no reset.
   for (genvar lane = 0; lane < 2; lane++) begin : gen_lane
     logic [CellWidth-1:0] next_cell[RowsPerLane];
 
     always_ff @(posedge clk) begin
-      if (rst) begin
-        for (int row = 0; row < RowsPerLane; row++) next_cell[row] <= '0;
-      end else if (enqueue && enqueue_in_range && enqueue_nonempty
-                   && enqueue_tail[RowWidth] == lane[0]) begin
+      if (!rst && enqueue && enqueue_in_range && enqueue_nonempty
+          && enqueue_tail[RowWidth] == lane[0]) begin
         next_cell[enqueue_tail[RowWidth-1:0]] <= enqueue_cell;
       end
     end

@@ -6,6 +6,7 @@ module akm_input_module
     parameter int Links = 8,
     parameter int ModuleIndex = 0,
     parameter int Scheme = 0,
+    parameter int BufferCapacity = ImCellCapacity,
     localparam int Queues = Modules * Ports
 ) (
     input logic clk,
@@ -26,7 +27,7 @@ module akm_input_module
     akm_reg_if.slave    regs
 );
 
-  localparam int BufferRowWidth = $clog2(ImCellCapacity / 2);
+  localparam int BufferRowWidth = $clog2(BufferCapacity / 2);
   localparam int EventSources = Ports + 2;
   localparam int RegSlaves = Ports + 3;
   localparam int VoqLocation = ModuleIndex * MaxPorts;
@@ -112,7 +113,7 @@ module akm_input_module
       .Writers          (Ports),
       .Readers          (Links),
       .Queues           (Queues),
-      .Capacity         (ImCellCapacity),
+      .Capacity         (BufferCapacity),
       .TagWidth         (1),
       .OutputMode       (1'b0),
       .WriterPhaseOffset(0),

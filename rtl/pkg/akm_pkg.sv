@@ -44,7 +44,7 @@ package akm_pkg;
   localparam int EccCheckWidth = 8;
   localparam int EccWords = BeatWidth / EccDataWidth;
   localparam int BankWordWidth = EccWords * (EccDataWidth + EccCheckWidth);
-  localparam int ImCellCapacity = 512;
+  localparam int ImCellCapacity = 2048;
   localparam int OmCellsPerPair = 8;
 
   // pipeline latencies in cycles

@@ -5,6 +5,7 @@ module akm_fabric
     parameter int M = 8,
     parameter int K = 8,
     parameter int Scheme = 0,
+    parameter int ImCapacity = ImCellCapacity,
     localparam int P = N * K
 ) (
     input logic clk,
@@ -110,11 +111,12 @@ module akm_fabric
 
   for (genvar im = 0; im < K; im++) begin : g_im
     akm_input_module #(
-        .Modules    (K),
-        .Ports      (N),
-        .Links      (M),
-        .ModuleIndex(im),
-        .Scheme     (Scheme)
+        .Modules       (K),
+        .Ports         (N),
+        .Links         (M),
+        .ModuleIndex   (im),
+        .Scheme        (Scheme),
+        .BufferCapacity(ImCapacity)
     ) u_input_module (
         .clk           (clk),
         .rst           (rst),
