@@ -49,6 +49,13 @@ module tb_cell_buffer
   } read_t;
 
   typedef struct {
+    int          first;
+    int          last;
+    event_code_e code;
+    int          detail;
+  } leak_event_t;
+
+  typedef struct {
     int                      cycle;
     logic                    answer;
     logic                    error;
@@ -181,6 +188,7 @@ module tb_cell_buffer
   int    fill_level;
   bit    exhaust;
   int    resets_planned;
+  bit    leak;
 
   // corner hits and the minimum each test needs
   typedef enum int {
@@ -196,6 +204,9 @@ module tb_cell_buffer
     HitDbe,
     HitMidCell,
     HitBad,
+    HitRecycle,
+    HitAllBusy,
+    HitLeak,
     HitCount
   } hit_e;
 
@@ -235,6 +246,13 @@ module tb_cell_buffer
   reg_read_t reg_reads[$];
   event_code_e next_event;
   longint event_count[64];
+  int lane_allocations[Lanes];
+  leak_event_t leak_events[$];
+  int leak_expected;
+  int alloc_armed_lane;
+  int alloc_armed_row;
+  int lost_free_cycle;
+  int leak_step;
 
   function automatic void fail(string message);
     errors++;
@@ -303,6 +321,7 @@ module tb_cell_buffer
     fill_level = 0;
     exhaust = 0;
     resets_planned = 0;
+    leak = 0;
     for (int h = 0; h < HitCount; h++) needs[h] = 0;
     needs[HitPartial] = OutputMode ? 0 : 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "full_rate";
@@ -311,7 +330,10 @@ module tb_cell_buffer
         fill_level = Capacity / 4;
         bad_percent = 1;
         empty_request_percent = 5;
+        traffic_cycles = 3 * Capacity * SlotCycles / Writers;
         needs[HitBad] = 1;
+        needs[HitRecycle] = 1;
+        needs[HitAllBusy] = traffic_cycles / 2;
       end
       "random_gaps": begin
         write_percent = 60;
@@ -382,6 +404,13 @@ module tb_cell_buffer
         empty_request_percent = 30;
         needs[HitReset] = 3;
       end
+      "leak": begin
+        leak = 1;
+        fill_level = Capacity / 8;
+        traffic_cycles = 3 * Capacity * SlotCycles / Writers;
+        needs[HitLeak] = 3;
+        needs[HitRecycle] = 1;
+      end
       "random_init": begin
         write_percent = 80;
         read_percent  = 80;
@@ -408,6 +437,12 @@ module tb_cell_buffer
     end
     reg_reads.delete();
     fill_done = 0;
+    for (int l = 0; l < Lanes; l++) lane_allocations[l] = 0;
+    leak_events.delete();
+    leak_expected = 0;
+    alloc_armed_lane = -1;
+    lost_free_cycle = -1;
+    leak_step = 0;
     expected_unreserved = LaneRows;
     ready_partial = 0;
     next_event = EvNone;
@@ -616,11 +651,19 @@ module tb_cell_buffer
         if (!model.enqueue(entry, lane)) fail($sformatf("writer %0d: %s", w, model.last_error));
         writer_entry[w] = entry;
         cells_written++;
+        if (lane_allocations[lane] >= LaneRows) hits[HitRecycle]++;
+        lane_allocations[lane]++;
+        if (lane == alloc_armed_lane) begin
+          expect_leak_event(cycle + 2, cycle + 2, EvBufferDoubleAlloc,
+                            (lane << RowWidth) | alloc_armed_row);
+          alloc_armed_lane = -1;
+        end
       end
     end
 
     while (free_cycle.size() > 0 && free_cycle[0] <= cycle) begin
-      model.free(free_lane[0]);
+      if (free_cycle[0] == lost_free_cycle) model.lose();
+      else model.free(free_lane[0]);
       void'(free_cycle.pop_front());
       void'(free_lane.pop_front());
     end
@@ -641,6 +684,14 @@ module tb_cell_buffer
         || (!OutputMode && expected_unreserved == 0 && model.reserved == 0))) begin
       fill_done = 1;
     end
+  endfunction
+
+  // every writer and every reader moving a beat in this cycle
+  function automatic void check_busy();
+    bit busy = 1;
+    for (int w = 0; w < Writers; w++) busy &= wr_valid[w] === 1'b1;
+    for (int r = 0; r < Readers; r++) busy &= rd_valid[r] === 1'b1;
+    if (busy) hits[HitAllBusy]++;
   endfunction
 
   // free_rows_min and reserve_ready against the unreserved rows after the last cycle
@@ -690,19 +741,50 @@ module tb_cell_buffer
     end
   endfunction
 
+  function automatic void expect_leak_event(int first, int last, event_code_e code, int detail);
+    leak_event_t entry;
+    entry.first  = first;
+    entry.last   = last;
+    entry.code   = code;
+    entry.detail = detail;
+    leak_events.push_back(entry);
+    leak_expected++;
+  endfunction
+
+  // leak events are sent ahead of ecc events, inside their own window
   function automatic void check_events(event_code_e expected);
+    int leak_index = -1;
+    for (int i = 0; i < leak_events.size(); i++) begin
+      if (leak_index < 0 && leak_events[i].first <= cycle && cycle <= leak_events[i].last
+          && events.valid === 1'b1 && events.event_info.code === leak_events[i].code) begin
+        leak_index = i;
+      end
+    end
     if (events.valid === 1'b1) begin
       event_count[int'(events.event_info.code)]++;
       if (events.event_info.location !== Location) begin
         fail($sformatf("event location %0d expected %0d", events.event_info.location, Location));
       end
-      if (events.event_info.code !== expected) begin
+      if (leak_index >= 0) begin
+        if (events.event_info.detail !== EventDetailWidth'(leak_events[leak_index].detail)) begin
+          fail($sformatf("event %s detail %0d expected %0d", events.event_info.code.name(),
+                         events.event_info.detail, leak_events[leak_index].detail));
+        end
+        hits[HitLeak]++;
+        leak_events.delete(leak_index);
+      end else if (events.event_info.code !== expected) begin
         fail($sformatf("event %s expected %s", events.event_info.code.name(), expected.name()));
       end
     end else if (events.valid !== 1'b0) begin
       fail("event valid unknown");
     end else if (expected != EvNone) begin
       fail($sformatf("event %s missing", expected.name()));
+    end
+    for (int i = leak_events.size() - 1; i >= 0; i--) begin
+      if (leak_events[i].last <= cycle) begin
+        fail($sformatf("event %s missing", leak_events[i].code.name()));
+        leak_events.delete(i);
+      end
     end
   endfunction
 
@@ -741,7 +823,7 @@ module tb_cell_buffer
     case (item)
       ItemSbe:  read.data = IndDataWidth'(model.sbe_words);
       ItemDbe:  read.data = IndDataWidth'(model.dbe_cells);
-      ItemLeak: read.data = '0;
+      ItemLeak: read.data = IndDataWidth'(leak_expected);
       default:  read.data = '0;
     endcase
     if (read.error) read.data = '0;
@@ -966,6 +1048,59 @@ module tb_cell_buffer
     end
   endtask
 
+  // Leaks are forced into the ownership map between clock edges: a free row
+  // marked owned before it is allocated, then a cell in transfer marked free
+  // before it is freed, which loses its row for good.
+  logic [LaneRows-1:0] owned_bits;
+
+  task automatic set_owned(int lane, int row, logic value);
+    owned_bits = u_dut.owned[lane];
+    owned_bits[row] = value;
+    if (lane == 0) begin
+      force u_dut.owned[0] = owned_bits;
+      release u_dut.owned[0];
+    end else begin
+      force u_dut.owned[1] = owned_bits;
+      release u_dut.owned[1];
+    end
+  endtask
+
+  task automatic inject_leaks();
+    if (phase != PhaseTraffic || rst) return;
+    if (leak_step == 0 && cycle >= traffic_cycles / 3) begin
+      int lane = $urandom_range(Lanes - 1);
+      if (u_dut.free_empty[lane]) return;
+      alloc_armed_lane = lane;
+      alloc_armed_row = int'(u_dut.free_head[lane]);
+      set_owned(lane, alloc_armed_row, 1'b1);
+      leak_step = 1;
+    end else if (leak_step == 1 && alloc_armed_lane < 0 && cycle >= 2 * traffic_cycles / 3) begin
+      for (int r = 0; r < Readers && leak_step == 1; r++) begin
+        for (int i = 0; i < reads[r].size(); i++) begin
+          int grant_cycle = reads[r][i].grant_cycle;
+          if (leak_step == 1 && grant_cycle + 1 <= cycle && cycle <= grant_cycle + CellBeats - 2)
+          begin
+            int lane = int'(u_dut.rd_cell[r][RowWidth]);
+            int row = int'(u_dut.rd_cell[r][RowWidth-1:0]);
+            if (lane != int'(reads[r][i].entry.lane)) begin
+              fail($sformatf("reader %0d reads lane %0d, the model has %0d", r, lane,
+                             reads[r][i].entry.lane));
+            end
+            // the checker's own accounting cannot follow a lost row
+            $assertoff(0, u_dut.u_checker);
+            set_owned(lane, row, 1'b0);
+            lost_free_cycle = grant_cycle + CellBeats - 1;
+            expect_leak_event(lost_free_cycle + 2, lost_free_cycle + 2, EvBufferDoubleFree,
+                              (lane << RowWidth) | row);
+            expect_leak_event(lost_free_cycle + 1, lost_free_cycle + 5, EvBufferConservation,
+                              2 * LaneRows - 1);
+            leak_step = 2;
+          end
+        end
+      end
+    end
+  endtask
+
   function automatic void next_phase();
     phase_cycles++;
     case (phase)
@@ -1006,6 +1141,8 @@ module tb_cell_buffer
              hits[HitSkip], hits[HitFull]);
     $display("hits: reset %0d sbe beats %0d dbe cells %0d mid-cell dbe %0d bad beats %0d",
              hits[HitReset], hits[HitSbe], hits[HitDbe], hits[HitMidCell], hits[HitBad]);
+    $display("hits: recycled rows %0d all ports busy %0d leak events %0d", hits[HitRecycle],
+             hits[HitAllBusy], hits[HitLeak]);
     $display("cells written %0d read %0d, sbe words %0d dbe cells %0d dbe words %0d",
              cells_written, cells_read, model.sbe_words, model.dbe_cells, model.dbe_words);
     for (int h = 0; h < HitCount; h++) begin
@@ -1045,6 +1182,7 @@ module tb_cell_buffer
 
   always @(negedge clk) begin
     if (sbe_percent + dbe_percent > 0) inject_errors();
+    if (leak) inject_leaks();
   end
 
   always @(posedge clk) begin
@@ -1094,6 +1232,7 @@ module tb_cell_buffer
       writer_starting = 0;
       expected_event  = next_event;
       for (int w = 0; w < Writers; w++) writer_starting |= wr_valid[w] && wr_first[w];
+      check_busy();
       check_status();
       check_reads();
       read_lane = check_grants(writer_starting);

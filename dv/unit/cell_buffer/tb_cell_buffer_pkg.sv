@@ -153,6 +153,11 @@ package tb_cell_buffer_pkg;
       free_rows[lane]++;
       stored--;
     endfunction
+
+    // a freed cell whose row the buffer no longer counts
+    function void lose();
+      stored--;
+    endfunction
   endclass
 
 endpackage
