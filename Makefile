@@ -33,7 +33,7 @@ elab: tools
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	$(ELAB_CHECK_SCRIPT) $(TOP) rtl/builds/akm_$*.f $(BUILD_DIR)/elab/$*.log $(wildcard dv/sram/fakeram7_*.sv)
+	$(ELAB_CHECK_SCRIPT) $(TOP) rtl/builds/akm_$*.f $(BUILD_DIR)/elab/$*.log $(wildcard dv/sram/fake*.sv)
 
 # test: self-checking unit and top-level regression
 test: tools

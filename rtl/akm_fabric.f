@@ -21,6 +21,7 @@ common/akm_rr_arbiter.sv
 common/akm_reg_fanout.sv
 common/akm_port_counters.sv
 common/akm_sram_sp.sv
+common/akm_regfile.sv
 common/akm_secded_enc.sv
 common/akm_secded_dec.sv
 common/akm_cell_buffer_free_list.sv

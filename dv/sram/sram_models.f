@@ -2,3 +2,4 @@ fakeram7_256x256.sv
 fakeram7_256x32.sv
 fakeram7_64x256.sv
 fakeram7_64x28.sv
+fakeregfile_128x64.sv

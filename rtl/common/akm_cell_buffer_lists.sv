@@ -21,18 +21,28 @@ module akm_cell_buffer_lists #(
     output logic [QueuedWidth-1:0] queued_count
 );
 
+  localparam int CellIds = 1 << CellWidth;
+
   logic [Queues-1:0] nonempty;
   logic [CellWidth-1:0] head[Queues];
   logic [CellWidth-1:0] tail[Queues];
-  logic [CellWidth-1:0] lane_next[2];
+  logic [CellWidth-1:0] second[Queues];
+  logic pending;
+  logic [QueueWidth-1:0] pending_queue;
+  logic [CellWidth-1:0] next_read_cell;
 
   logic lookup_in_range;
   logic enqueue_in_range;
   logic [CellWidth-1:0] lookup_tail;
+  logic [CellWidth-1:0] lookup_second;
+  logic dequeue_single;
+  logic dequeue_double;
+  logic next_read;
+  logic [CellWidth-1:0] enqueue_head;
   logic [CellWidth-1:0] enqueue_tail;
   logic enqueue_nonempty;
-  logic dequeue_single;
-  logic [CellWidth-1:0] dequeue_next;
+  logic enqueue_single;
+  logic next_write;
 
   if ((1 << QueueWidth) == Queues) begin : gen_full_range
     assign lookup_in_range  = 1'b1;
@@ -43,27 +53,39 @@ module akm_cell_buffer_lists #(
   end
 
   // head lookup
+  // The second cell of every queue is kept in flops, and the next pointer
+  // behind it is fetched when the queue is dequeued. For one cycle after that
+  // fetch the second cell of that queue is the register file output.
   assign lookup_valid     = lookup_in_range && nonempty[lookup_queue];
   assign lookup_cell      = head[lookup_queue];
   assign lookup_tail      = tail[lookup_queue];
+  assign lookup_second    = (pending && pending_queue == lookup_queue) ? next_read_cell
+      : second[lookup_queue];
   assign dequeue_single   = (lookup_cell == lookup_tail);
-  assign dequeue_next     = lane_next[lookup_cell[RowWidth]];
+  assign dequeue_double   = !dequeue_single && (lookup_second == lookup_tail);
+  assign next_read        = dequeue && !dequeue_single && !dequeue_double;
 
+  assign enqueue_head     = head[enqueue_queue];
   assign enqueue_tail     = tail[enqueue_queue];
   assign enqueue_nonempty = nonempty[enqueue_queue];
+  assign enqueue_single   = enqueue_nonempty && (enqueue_head == enqueue_tail);
+  assign next_write       = enqueue && enqueue_in_range && enqueue_nonempty;
 
-  // per-queue head and tail
+  // per-queue head, second cell and tail
   for (genvar queue = 0; queue < Queues; queue++) begin : gen_queue
     logic enqueue_hit;
     logic dequeue_hit;
+    logic pending_hit;
 
     assign enqueue_hit = enqueue && enqueue_in_range && (enqueue_queue == QueueWidth'(queue));
     assign dequeue_hit = dequeue && (lookup_queue == QueueWidth'(queue));
+    assign pending_hit = pending && (pending_queue == QueueWidth'(queue));
 
     always_ff @(posedge clk) begin
       if (rst) begin
         nonempty[queue] <= 1'b0;
         head[queue]     <= '0;
+        second[queue]   <= '0;
         tail[queue]     <= '0;
       end else begin
         // a dequeue sees the queue before this cycle's enqueue
@@ -71,10 +93,16 @@ module akm_cell_buffer_lists #(
           nonempty[queue] <= enqueue_hit;
           head[queue]     <= enqueue_cell;
         end else if (dequeue_hit) begin
-          head[queue] <= dequeue_next;
+          head[queue] <= lookup_second;
         end else if (enqueue_hit && !nonempty[queue]) begin
           nonempty[queue] <= 1'b1;
           head[queue]     <= enqueue_cell;
+        end
+
+        if (enqueue_hit && (dequeue_hit ? dequeue_double : enqueue_single)) begin
+          second[queue] <= enqueue_cell;
+        end else if (pending_hit && !dequeue_hit) begin
+          second[queue] <= next_read_cell;
         end
 
         if (enqueue_hit) tail[queue] <= enqueue_cell;
@@ -82,21 +110,32 @@ module akm_cell_buffer_lists #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pending       <= 1'b0;
+      pending_queue <= '0;
+    end else begin
+      pending       <= next_read;
+      pending_queue <= lookup_queue;
+    end
+  end
+
   // next pointers, written at the old tail
   // A next pointer is read only after the enqueue behind its cell wrote it,
-  // so the array has no reset.
-  for (genvar lane = 0; lane < 2; lane++) begin : gen_lane
-    logic [CellWidth-1:0] next_cell[RowsPerLane];
-
-    always_ff @(posedge clk) begin
-      if (!rst && enqueue && enqueue_in_range && enqueue_nonempty
-          && enqueue_tail[RowWidth] == lane[0]) begin
-        next_cell[enqueue_tail[RowWidth-1:0]] <= enqueue_cell;
-      end
-    end
-
-    assign lane_next[lane] = next_cell[lookup_cell[RowWidth-1:0]];
-  end
+  // and never in the cycle of that write, so the array has no reset and no
+  // bypass.
+  akm_regfile #(
+      .Depth(CellIds),
+      .Width(CellWidth)
+  ) u_next (
+      .clk          (clk),
+      .read_enable  (next_read),
+      .read_address (lookup_second),
+      .read_data    (next_read_cell),
+      .write_enable (next_write),
+      .write_address(enqueue_tail),
+      .write_data   (enqueue_cell)
+  );
 
   always_ff @(posedge clk) begin
     if (rst) begin

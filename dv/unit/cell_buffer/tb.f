@@ -9,8 +9,10 @@ dv/sram/fakeram7_256x256.sv
 dv/sram/fakeram7_256x32.sv
 dv/sram/fakeram7_64x256.sv
 dv/sram/fakeram7_64x28.sv
+dv/sram/fakeregfile_128x64.sv
 rtl/common/akm_slot_timer.sv
 rtl/common/akm_sram_sp.sv
+rtl/common/akm_regfile.sv
 rtl/common/akm_secded_enc.sv
 rtl/common/akm_secded_dec.sv
 rtl/common/akm_cell_buffer_free_list.sv
