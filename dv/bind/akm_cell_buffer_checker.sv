@@ -4,7 +4,7 @@ module akm_cell_buffer_checker
     parameter  int Writers           = 8,
     parameter  int Readers           = 8,
     parameter  int Queues            = 64,
-    parameter  int Capacity          = 512,
+    parameter  int Capacity          = ImCellCapacity,
     parameter  bit OutputMode        = 1'b0,
     parameter  int WriterPhaseOffset = 0,
     parameter  int ReaderPhaseOffset = 0,
@@ -38,6 +38,8 @@ module akm_cell_buffer_checker
     // state
     input logic [  FreeWidth-1:0] free_count   [      2],
     input logic [            1:0] free_empty,
+    input logic [            1:0] free_pop,
+    input logic [            1:0] free_push,
     input logic [QueuedWidth-1:0] queued_count,
     input logic [    Readers-1:0] rd_active,
     input logic [    Readers-1:0] rd_reading,
@@ -223,6 +225,16 @@ module akm_cell_buffer_checker
         model_free[0],
         model_free[1]
     );
+
+  // free lists
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_free_check
+    assert property (@(posedge clk) disable iff (rst) !rst && free_pop[lane] |-> !free_empty[lane])
+    else $error("lane %0d free list popped while empty", lane);
+
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && free_push[lane] |-> free_count[lane] != FreeWidth'(RowsPerLane))
+    else $error("lane %0d free list pushed while full", lane);
+  end
 
   // a starting writer always finds a row
   assert property (@(posedge clk) disable iff (rst)

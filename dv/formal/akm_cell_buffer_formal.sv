@@ -258,6 +258,37 @@ module akm_cell_buffer_formal
     assign tracked_out[reader] = read_tracked[1];
   end
 
+  // counter-to-queue handover of the free lists and the bypasses behind it
+  logic [1:0] queue_used;
+  logic [1:0] handover;
+  logic [1:0] bypass_pop;
+  logic [1:0] read_place_push;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_free_cover
+    always_ff @(posedge clk) begin
+      if (rst) queue_used[lane] <= 1'b0;
+      else if (dut.gen_free_list[lane].u_free_list.fifo_taken) queue_used[lane] <= 1'b1;
+    end
+
+    assign handover[lane] = dut.gen_free_list[lane].u_free_list.fifo_taken && !queue_used[lane];
+    assign bypass_pop[lane] = dut.gen_free_list[lane].u_free_list.fifo_taken
+        && dut.gen_free_list[lane].u_free_list.bypass_valid;
+    assign read_place_push[lane] = dut.gen_free_list[lane].u_free_list.fifo_taken
+        && dut.gen_free_list[lane].u_free_list.push_taken
+        && dut.gen_free_list[lane].u_free_list.write_pointer
+        == dut.gen_free_list[lane].u_free_list.read_pointer_next;
+  end
+
+  always_comb begin
+    if (reset_seen && !rst) begin
+      cover (handover[0]);
+      cover (handover[1]);
+      cover (bypass_pop[0]);
+      cover (read_place_push[0]);
+      cover (dut.u_lists.pending && dut.dequeue && dut.head_queue == dut.u_lists.pending_queue);
+    end
+  end
+
   always_comb begin
     if (reset_seen && !rst) begin
       // nothing duplicated: the cell moves free, queued, in transfer, free

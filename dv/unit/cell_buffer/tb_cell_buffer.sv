@@ -342,8 +342,9 @@ module tb_cell_buffer
         hot_queues = (Queues > 4) ? 4 : Queues;
         bad_percent = 2;
         empty_request_percent = 20;
-        traffic_cycles = 3000;
+        traffic_cycles = 4 * Capacity * SlotCycles / Writers;
         needs[HitBad] = 1;
+        needs[HitRecycle] = 1;
       end
       "lanes_full": begin
         fill_level = Capacity;
