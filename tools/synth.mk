@@ -1,7 +1,8 @@
 # synthesis of the 64-port builds with gatesyn
 
 SYNTH_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_MACROS   := fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_64x28
+SYNTH_MACROS   := fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_64x28 \
+                  fakeregfile_128x64
 SYNTH_LIBS     := $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                   $(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                   $(SYNTH_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
@@ -54,6 +55,10 @@ synth-unit-im_%:
 
 synth-unit-cm_%:
 	$(call synth_unit,cm_$*,akm_central_module,rtl/akm_fabric.f,Modules=8 CentralIndex=0 Scheme=$(SCHEME_$*))
+
+# The IM cell buffer alone at its full capacity.
+synth-unit-im_buffer:
+	$(call synth_unit,im_buffer,akm_cell_buffer,rtl/akm_fabric.f,Writers=8 Readers=8 Queues=64)
 
 synth-unit-top_%:
 	$(call synth_unit,top_$*,akm_fabric,rtl/builds/akm_$*.f,$(SYNTH_BOXES))
