@@ -31,8 +31,8 @@ Parameters
      - Linked-list queues. A ``queue`` value of ``Queues`` or more is
        outside the buffer (see Protocol errors).
    * - ``Capacity``
-     - 512
-     - Cells, even. Rows per lane are ``Capacity/2``, at most 256.
+     - 2,048 (``ImCellCapacity``)
+     - Cells, even. Rows per lane are ``Capacity/2``.
    * - ``TagWidth``
      - 1
      - Width of the per-cell tag stored with the cell.
@@ -55,7 +55,9 @@ Parameters
      - 0
      - Instance number within that space.
 
-The IM uses both offsets 0. The OM uses ``WriterPhaseOffset = 5``
+The IM uses both offsets 0 and takes its capacity from the ``ImCapacity``
+parameter of ``akm_fabric`` (default ``ImCellCapacity``), so a smaller build
+can set its own. The OM uses ``Capacity = 8*K*N``, ``WriterPhaseOffset = 5``
 (``ImToOmLatency``) and ``ReaderPhaseOffset = 0``. Writers share no phase, and
 neither do readers. The writer and the reader with the same phase are paired.
 
@@ -227,6 +229,23 @@ its ownership bit is cleared and its row is pushed to the tail of its lane's
 free list. A bad cell is read and freed like any other. The order in which free
 rows are handed out is not part of the interface.
 
+Free lists
+----------
+
+Each lane has its own free list. After reset it hands out the rows of the lane
+in ascending order from a counter, until every row has been used once. Freed
+rows queue behind the counter in a FIFO, and allocation takes from that FIFO
+once the counter has passed the last row. The FIFO storage is therefore never
+filled at reset. A lane's free row count is the rows left to the counter plus
+the rows in the FIFO, and it starts at ``Capacity/2``.
+
+The FIFO storage has a registered read, so the entry behind the head is read
+in the cycle of each pop and is the head from the next cycle. A row pushed into
+the place that is read in the same cycle, which happens only when the FIFO is
+empty after that cycle's pop, is held in a register instead and is the head
+until it is popped. One allocation and one release per cycle are served in
+each lane.
+
 Queue operations in one cycle
 -----------------------------
 
@@ -253,8 +272,16 @@ is appended behind it.
      - The new cell is read. Each beat is read one cycle or more after it was
        written, so the read is cut-through.
 
-The head, tail and next pointers are flops, and the next head is the next
-pointer of the head cell, read directly. No RAM is read to find the next head.
+Heads, tails and the second cell of every queue are flops, and the next
+pointers are held in a register file (see Storage). A dequeue makes the second
+cell the head. When the queue held three cells or more, the next pointer of
+that new head is read in the same cycle and becomes the queue's second cell at
+the end of the next cycle. A dequeue of the same queue in that next cycle takes
+the register file output as the new head and reads the following pointer from
+it. An enqueue into a queue of one cell writes its second cell directly. A
+next pointer is never read in the cycle in which it is written. The pointer
+read is that of the dequeued queue's second cell, and when that cell is also
+the tail being written, the queue holds two cells and nothing is read.
 
 SECDED
 ------
@@ -412,6 +439,9 @@ fakeram7 macros, with the row as the address.
    * - rows per lane
      - macros per bank
      - word bits
+   * - 257 and more
+     - one ``fakeram7_256x256`` and ``fakeram7_256x32`` pair per 256 rows
+     - 0 to 255, 256 to 287
    * - 65 to 256
      - ``fakeram7_256x256``, ``fakeram7_256x32``
      - 0 to 255, 256 to 287
@@ -419,24 +449,66 @@ fakeram7 macros, with the row as the address.
      - ``fakeram7_64x256``, ``fakeram7_64x28``, 4 columns of flops
      - 0 to 255, 256 to 283, 284 to 287
 
-The next pointers, heads, tails, free lists, ownership map, bad marks and tags
-are flops, because each needs a read and a write in the same cycle.
+A bank of more than 256 rows is a column of macro pairs, and row ``x`` lies in
+pair ``x / 256`` at macro row ``x mod 256``. An IM bank of 1,024 rows has four
+pairs. Only the pair that holds the addressed row is enabled for a read or a
+write. A one-hot pair select is registered at the read edge, together with the
+macro address, so in the cycle after the read the macro outputs pass the pair
+select and the bank-to-reader select in one AND-OR, followed by the SECDED
+decoder. No register stage is added, and ``BufReadLatency`` stays 2.
+
+The ownership map, bad marks, tags, heads, tails and second cells are flops.
+The next pointers and the free-list FIFOs each need one read and one write per
+cycle, so they sit in ``akm_regfile``, a wrapper for 1R1W register files with a
+registered read. It keeps arrays of 4,096 bits or less in flops and builds
+larger ones from ``fakeregfile_128x64`` macros. Entries of 9 to 16 bits are
+packed four to a 64-bit macro row, the write mask writes one entry without
+reading its row, and one macro holds 512 entries. The output selects are
+registered at the read edge, as in the bank wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - entries by bits
+     - IM, 2,048 cells
+     - OM, 512 cells
+   * - next pointers
+     - ``2**CellWidth`` by ``CellWidth``
+     - 2,048 by 11, 4 macros
+     - 512 by 9, 1 macro
+   * - free-list FIFO, per lane
+     - ``Capacity/2`` by ``RowWidth``
+     - 1,024 by 10, 2 macros
+     - 256 by 8, flops
+
+The register files were chosen over flops because they are smaller at the
+same clock. Synthesis of the IM buffer at 2,048 cells
+(``make synth-unit-im_buffer``) gave 218,200 um2 and 11,300 flops with them,
+against 239,800 um2 and 53,500 flops for a copy of the buffer with these arrays
+written as flops. Both met the 400 MHz clock by the layout estimate.
+
+The simulation model of ``fakeregfile_128x64`` (``dv/sram``) returns x in the
+bits that are written in the same cycle as a read of their row, and the stored
+value in the other bits. The buffer reads other entries of a row that is being
+written, but never the entry itself.
 
 Bit-flip hook
 -------------
 
-The simulation models of the macros (``dv/sram``) have a task
+The simulation models of the bank macros (``dv/sram``) have a task
 ``flip_bit(row, column)`` that inverts one stored bit at once. The flipped bit
 stays until the row is written again. Bank ``k`` of a buffer is
-``gen_bank[k].u_ram`` below the buffer instance, and its macros are
-``gen_wide[0].gen_macro.u_macro`` (word bits 0 to 255) and
-``gen_narrow[0].gen_macro.u_macro`` (word bits from 256), with ``column``
-counted from the macro's bit 0. For example, data bit 70 of a beat is bit 6 of
-code word 1, which is word bit 78, so to flip it in beat 3 of cell ``{1, 17}``:
+``gen_bank[k].u_ram`` below the buffer instance, and the macros of pair ``p``
+are ``gen_pair[p].gen_wide[0].gen_macro.u_macro`` (word bits 0 to 255) and
+``gen_pair[p].gen_narrow[0].gen_macro.u_macro`` (word bits from 256), with
+``row`` counted within the pair and ``column`` from the macro's bit 0. For
+example, data bit 70 of a beat is bit 6 of code word 1, which is word bit 78,
+so to flip it in beat 3 of cell ``{1, 529}`` (pair 2, macro row 17):
 
 .. code-block:: systemverilog
 
-   dut.gen_bank[7].u_ram.gen_wide[0].gen_macro.u_macro.flip_bit(17, 78);
+   dut.gen_bank[7].u_ram.gen_pair[2].gen_wide[0].gen_macro.u_macro.flip_bit(17, 78);
 
 Bits kept in the wrapper's flops have no hook.
 
@@ -459,6 +531,7 @@ Bound checker
 
 It keeps its own model of the queues, ownership, free rows and reservations and
 asserts, every cycle: at most one access per bank, no read of a cell that is
-not owned, FIFO order in every queue, conservation of cells, reservations
-within the free rows of each lane, a free row in the lane that a starting
-writer is forced into, and the port rules of Protocol errors.
+not owned, FIFO order in every queue, conservation of cells, no pop of an
+empty free list and no push into a full one, reservations within the free rows
+of each lane, a free row in the lane that a starting writer is forced into,
+and the port rules of Protocol errors.
