@@ -20,6 +20,21 @@ module akm_rr_arbiter_formal #(
       .grant_index(grant_index)
   );
 
+  // the carry-chain arbiter that the prefix form replaced
+  logic                  ripple_valid;
+  logic [     Width-1:0] ripple_grant;
+  logic [IndexWidth-1:0] ripple_index;
+
+  akm_rr_arbiter_ripple #(
+      .Width(Width)
+  ) ripple (
+      .request    (request),
+      .pointer    (pointer),
+      .grant_valid(ripple_valid),
+      .grant      (ripple_grant),
+      .grant_index(ripple_index)
+  );
+
   // reference: the first request at or after the pointer, wrapping once
   logic             expected_valid;
   logic [Width-1:0] expected_grant;
@@ -48,6 +63,9 @@ module akm_rr_arbiter_formal #(
     assert ((grant & ~request) == '0);
     assert (!grant_valid || grant[grant_index]);
     assert (grant == expected_grant);
+    assert (grant_valid == ripple_valid);
+    assert (grant == ripple_grant);
+    assert (grant_index == ripple_index);
   end
 
 endmodule
