@@ -16,6 +16,7 @@ if/akm_match_if.sv
 if/akm_xbar_cfg_if.sv
 if/akm_credit_event_if.sv
 common/akm_reset_sync.sv
+common/akm_reset_stage.sv
 common/akm_slot_timer.sv
 common/akm_rr_arbiter.sv
 common/akm_reg_fanout.sv

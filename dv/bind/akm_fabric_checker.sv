@@ -4,7 +4,7 @@ module akm_fabric_checker
     parameter int N = 8,
     parameter int M = 8,
     parameter int K = 8,
-    parameter int ResetSyncStages = 3,
+    parameter int ResetSyncStages = 4,
     // read cycle of beat 0 to the first cycle in which the om pair count includes the cell
     parameter int OmCountDelay = ImToOmLatency + 2,
     parameter int PrintLimit = 20,

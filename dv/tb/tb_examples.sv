@@ -13,7 +13,7 @@ module tb_examples
   localparam int K = 3;
   localparam int P = N * K;
   localparam int Q = N * K;
-  localparam int ResetSyncStages = 3;
+  localparam int ResetSyncStages = 4;
   localparam int DrainPolls = 64;
   localparam int DeliveryTimeout = 4000;
   localparam int SlaveStride = 8;

@@ -12,7 +12,7 @@ module tb_fabric
   `include "akm_regs.svh"
 
   localparam int P = N * K;
-  localparam int ResetSyncStages = 3;
+  localparam int ResetSyncStages = 4;
   localparam int LatencyLimit = 56;
   localparam int ThroughputWarmupSlots = 2000;
   localparam int ThroughputSlots = 20000;

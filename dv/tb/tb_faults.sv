@@ -12,7 +12,7 @@ module tb_faults
   `include "akm_regs.svh"
 
   localparam int P = N * K;
-  localparam int ResetSyncStages = 3;
+  localparam int ResetSyncStages = 4;
   localparam int CrcVectors = 16;
   localparam int SlotsSettle = 16;
   localparam int SlotsMeasured = 64;

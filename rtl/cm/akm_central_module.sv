@@ -6,7 +6,8 @@ module akm_central_module
     parameter int Scheme = 0
 ) (
     input logic clk,
-    input logic rst,
+    input logic rst_n,
+    input logic rst_sync,
 
     akm_sched_if.cm     sched   [Modules],
     akm_link_if.rx      link_in [Modules],
@@ -19,17 +20,26 @@ module akm_central_module
 
   akm_xbar_cfg_if #(.Outputs(Modules)) xbar_cfg ();
 
+  logic rst;
+
+  akm_reset_stage u_reset_stage (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rst_sync(rst_sync),
+      .rst     (rst)
+  );
+
   akm_central_arbiter #(
       .Modules     (Modules),
       .CentralIndex(CentralIndex),
       .Scheme      (Scheme),
       .Location    (EventLocationWidth'(CentralIndex))
   ) u_central_arbiter (
-      .clk    (clk),
-      .rst    (rst),
-      .sched  (sched),
-      .xbar   (xbar_cfg),
-      .control(control),
+      .clk           (clk),
+      .rst           (rst),
+      .sched         (sched),
+      .xbar          (xbar_cfg),
+      .control       (control),
       .events        (events),
       .event_overflow(event_overflow),
       .regs          (regs)

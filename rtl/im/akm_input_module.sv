@@ -9,7 +9,8 @@ module akm_input_module
     localparam int Queues = Modules * Ports
 ) (
     input logic clk,
-    input logic rst,
+    input logic rst_n,
+    input logic rst_sync,
 
     input  logic [Ports-1:0]                s_axis_tvalid,
     output logic [Ports-1:0]                s_axis_tready,
@@ -49,6 +50,15 @@ module akm_input_module
   ) match ();
   akm_event_if unit_events[EventSources] ();
   akm_reg_if unit_regs[RegSlaves] ();
+
+  logic rst;
+
+  akm_reset_stage u_reset_stage (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rst_sync(rst_sync),
+      .rst     (rst)
+  );
 
   // ingress ports
   for (genvar port = 0; port < Ports; port++) begin : g_ingress

@@ -7,7 +7,8 @@ module akm_output_module
     parameter int ModuleIndex = 0
 ) (
     input logic clk,
-    input logic rst,
+    input logic rst_n,
+    input logic rst_sync,
 
     output logic [Ports-1:0]                m_axis_tvalid,
     input  logic [Ports-1:0]                m_axis_tready,
@@ -46,6 +47,15 @@ module akm_output_module
   akm_credit_event_if arrived[Links] ();
   akm_event_if unit_events[EventSources] ();
   akm_reg_if unit_regs[RegSlaves] ();
+
+  logic rst;
+
+  akm_reset_stage u_reset_stage (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rst_sync(rst_sync),
+      .rst     (rst)
+  );
 
   // link receivers
   for (genvar link_index = 0; link_index < Links; link_index++) begin : g_receiver

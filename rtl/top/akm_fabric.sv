@@ -38,7 +38,9 @@ module akm_fabric
   localparam int EventLanes = K + M + K;
   localparam int RegSlaves = K + M + K + 1;
 
-  logic rst;
+  logic rst_sync;
+  logic csr_rst;
+  logic fault_rst;
   logic event_logged;
   logic [EventLanes-1:0] event_overflow;
 
@@ -76,10 +78,27 @@ module akm_fabric
   akm_reg_if indirect ();
   akm_reg_if unit_regs[RegSlaves] ();
 
+  // Reset tree. Every module, and the register block and fault manager here,
+  // takes the synchronized release through one register stage of its own, so
+  // all slot timers leave reset in the same cycle.
   akm_reset_sync u_reset_sync (
       .clk  (clk),
       .rst_n(rst_n),
-      .rst  (rst)
+      .rst  (rst_sync)
+  );
+
+  akm_reset_stage u_csr_reset (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rst_sync(rst_sync),
+      .rst     (csr_rst)
+  );
+
+  akm_reset_stage u_fault_reset (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rst_sync(rst_sync),
+      .rst     (fault_rst)
   );
 
   // transpose IM-major wiring to CM-major and CM-major to OM-major
@@ -117,7 +136,8 @@ module akm_fabric
         .Scheme     (Scheme)
     ) u_input_module (
         .clk           (clk),
-        .rst           (rst),
+        .rst_n         (rst_n),
+        .rst_sync      (rst_sync),
         .s_axis_tvalid (s_axis_tvalid[im*N+:N]),
         .s_axis_tready (s_axis_tready[im*N+:N]),
         .s_axis_tdata  (s_axis_tdata[im*N+:N]),
@@ -140,7 +160,8 @@ module akm_fabric
         .Scheme      (Scheme)
     ) u_central_module (
         .clk           (clk),
-        .rst           (rst),
+        .rst_n         (rst_n),
+        .rst_sync      (rst_sync),
         .sched         (cm_sched[cm*K+:K]),
         .link_in       (cm_in[cm*K+:K]),
         .link_out      (cm_link[cm*K+:K]),
@@ -159,7 +180,8 @@ module akm_fabric
         .ModuleIndex(om)
     ) u_output_module (
         .clk           (clk),
-        .rst           (rst),
+        .rst_n         (rst_n),
+        .rst_sync      (rst_sync),
         .m_axis_tvalid (m_axis_tvalid[om*N+:N]),
         .m_axis_tready (m_axis_tready[om*N+:N]),
         .m_axis_tdata  (m_axis_tdata[om*N+:N]),
@@ -182,7 +204,7 @@ module akm_fabric
       .Sources(EventLanes)
   ) u_fault_manager (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (fault_rst),
       .events              (module_events),
       .overflow            (event_overflow),
       .regs                (unit_regs[RegSlaves-1]),
@@ -213,7 +235,7 @@ module akm_fabric
       .Scheme(Scheme)
   ) u_csr (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (csr_rst),
       .psel                (psel),
       .penable             (penable),
       .pwrite              (pwrite),
