@@ -50,6 +50,7 @@ module akm_input_module
   ) match ();
   akm_event_if unit_events[EventSources] ();
   akm_reg_if unit_regs[RegSlaves] ();
+  akm_ctrl_if unit_control ();
 
   logic rst;
 
@@ -59,6 +60,25 @@ module akm_input_module
       .rst_sync(rst_sync),
       .rst     (rst)
   );
+
+  // Threshold stage. It loads during reset as well, so it holds the reset
+  // values of the register block when the reset is released.
+  logic [     VoqLimitWidth-1:0] voq_limit;
+  logic [     WatchdogWidth-1:0] watchdog_threshold;
+  logic [ResyncTimeoutWidth-1:0] resync_timeout;
+
+  always_ff @(posedge clk) begin
+    voq_limit          <= control.ctrl.voq_limit;
+    watchdog_threshold <= control.ctrl.watchdog_threshold;
+    resync_timeout     <= control.ctrl.resync_timeout;
+  end
+
+  always_comb begin
+    unit_control.ctrl                    = control.ctrl;
+    unit_control.ctrl.voq_limit          = voq_limit;
+    unit_control.ctrl.watchdog_threshold = watchdog_threshold;
+    unit_control.ctrl.resync_timeout     = resync_timeout;
+  end
 
   // ingress ports
   for (genvar port = 0; port < Ports; port++) begin : g_ingress
@@ -99,7 +119,7 @@ module akm_input_module
       .dispatch     (read_port),
       .notices      (notices),
       .credits      (credits),
-      .control      (control),
+      .control      (unit_control),
       .events       (unit_events[Ports]),
       .regs         (unit_regs[Ports])
   );
@@ -114,7 +134,7 @@ module akm_input_module
       .clk    (clk),
       .rst    (rst),
       .match  (match),
-      .control(control),
+      .control(unit_control),
       .regs   (unit_regs[Ports+1])
   );
 
