@@ -57,14 +57,18 @@ limit. The enable and the iteration count are copied from CTRL at the end of
 each slot (including a write in that same cycle), so every unit sees them
 change only at a slot boundary. The VOQ limit and the watchdog threshold are
 driven directly from their registers, and the resync timeout from its
-register raised to 8 when it is lower. The mask and resync fields come from
-the fault manager's output registers.
+register raised to 8 when it is lower. Each IM registers these three
+thresholds once before it uses them, so the wire from the register block to
+the IMs has a whole cycle, and a new value acts one cycle after the register
+takes it. The mask and resync fields come from the fault manager's output
+registers.
 
 STATUS.DRAINED counts slot boundaries with the broadcast enable at 0 and is
 set after two, while the enable stays 0. The central arbiter and the dispatch
 matcher apply the same rule to their own pointer writes from the same
-broadcast, so the units and STATUS agree cycle by cycle. The control
-broadcast must therefore reach every unit without added register stages.
+broadcast, so the units and STATUS agree cycle by cycle. The enable,
+iterations, mask and resync fields must therefore reach every unit without
+added register stages.
 
 IRQ_STATUS.EVENT is set by ``event_logged`` and bits 1 to 3 by their
 pulses. A set and a clearing write in the same cycle leave the bit set.

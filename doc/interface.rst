@@ -49,8 +49,8 @@ Ports
    * - ``rst_n``
      - in
      - 1
-     - Reset, active low. Asserted asynchronously, released through a
-       synchronizer of 3 stages.
+     - Reset, active low. Asserted asynchronously, released 4 cycles after
+       it rises.
    * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tlast``
      - in, out, in
      - ``P``
@@ -253,12 +253,15 @@ same addresses and fields, and the testbenches take their addresses from it.
 Reset
 -----
 
-While ``rst_n`` is low and for the 3 cycles of its synchronizer afterwards,
-every ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` is low and
-no transfer is accepted. After reset all queues are empty, every pair holds
-8 credits, every pointer is 0, iterations are 4 and the scheduler is enabled.
-A reset in the middle of traffic drops every cell inside the block. The block
+While ``rst_n`` is low and for 4 cycles afterwards, every ``s_axis_tready``,
+``m_axis_tvalid``, ``pready`` and ``irq`` is low and no transfer is accepted.
+Every unit enters reset as soon as ``rst_n`` falls, and its state is cleared
+at the next rising edge of ``clk``. The release passes a synchronizer of 3
+stages and then one register stage in each module, so every unit leaves reset
+in the same cycle. After reset all queues are empty, every pair holds 8
+credits, every pointer is 0, iterations are 4 and the scheduler is enabled. A
+reset in the middle of traffic drops every cell inside the block. The block
 has a single clock domain and a single reset, so there is no partial reset.
-The first cycle in which ``s_axis_tready`` or ``pready`` can be high is the
-cycle after the synchronized reset is released, and a transfer in that cycle
-is accepted.
+The first cycle in which ``s_axis_tready`` or ``pready`` can be high starts
+at the fourth rising edge of ``clk`` after ``rst_n`` rises, and a transfer in
+that cycle is accepted.

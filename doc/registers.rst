@@ -224,7 +224,7 @@ Register map
 
 CTRL reads back the written value at once. The units see a new ENABLE and
 ITERATIONS from the next slot boundary on, and both hold for whole slots.
-VOQ_LIMIT applies from the cycle after the write.
+VOQ_LIMIT applies from the second cycle after the write.
 
 Every IRQ_STATUS bit is set by hardware and cleared by writing 1. When
 hardware sets a bit in the same cycle as software writes 1 to it, the bit
