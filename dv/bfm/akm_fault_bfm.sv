@@ -9,7 +9,7 @@ module akm_fault_bfm
     localparam int CentralLinks = M * K,
     localparam int Notices = K * K,
     localparam int TagBit = 16 * 8,
-    localparam int ResetSyncStages = 3
+    localparam int ResetSyncStages = 4
 ) (
     input logic clk,
     input logic rst_n
