@@ -13,22 +13,28 @@ to the RTL. One model class covers CRRD, CMSD and CRRD-OG at any
 ``N``, ``M`` and ``K`` up to 8.
 
 For every IM the model keeps the occupancy, in-flight and credit count of each
-VOQ, the slot sample, and the requests of the matching in phase 2. At the end
-of cycle 7 of every slot it does the following, in this order:
+VOQ, the slot sample, and the requests of the matching in phase 2. Every
+arbiter pointer exists in two sets, as in the fabric. Matching ``s`` (phase 1
+in slot ``s``, phase 2 in slot ``s+1``) reads and moves set ``s mod 2`` only,
+so the CMs in slot ``s`` read and move P_C of set ``(s+1) mod 2``. Both sets
+are 0 after reset, and the model counts slots from 0 at the first cycle after
+reset, as the fabric does. At the end of cycle 7 of every slot it does the
+following, in this order:
 
 #. Phase 1 of the ending slot on the sample taken at the start of the slot and
-   on the pointers as they were before this edge, with the configured 1 to 4
-   iterations (CRRD link and VOQ arbiters, or CMSD master, slave and VOQ
-   arbiters).
+   on the pointers of set ``s mod 2`` as they were before this edge, with the
+   configured 1 to 4 iterations (CRRD link and VOQ arbiters, or CMSD master,
+   slave and VOQ arbiters).
 #. Phase 2 of the previous matching in every CM: one regular grant per output
-   LC(r,j) from P_C(r,j), and in CRRD-OG the open grants of the outputs
-   without a request, in ascending ``j``.
+   LC(r,j) from P_C(r,j) of the other set, and in CRRD-OG the open grants of
+   the outputs without a request, in ascending ``j``.
 #. The IM outcome: lost requests return their credit and in-flight count,
    open grants are taken in ascending ``r`` from the sample plus the lost
    requests, and a phase-1 match of a VOQ that took an open grant is dropped
    when that left it no cell or no credit.
 #. The pointer moves of every regular grant (P_L and P_V, or P_ML, P_SL and
-   P_V, and P_C).
+   P_V, and P_C), in the set of the matching that made it. Open grants move
+   nothing.
 #. The slot sample, after the admissions and credits of the same edge.
 
 The cycle timing of the inputs follows the VOQ manager description.
@@ -94,7 +100,10 @@ slots, matched cells and mismatches, and fails the test on any mismatch, any
 stray read request, or when cells were admitted but no dispatched cell was
 compared. Directed tests preload the model with ``preload_matcher`` and
 ``preload_central``, which take the same IM or CM, kind and index as the
-indirect pointer registers.
+indirect pointer registers and write both sets unless a set is named, or with
+``preload_address``, which takes the indirect address itself (``address[11]``
+selects the set). ``model.pointer_at`` returns the model's pointer at an
+indirect address, for comparing a read-back.
 
 Worked examples
 ~~~~~~~~~~~~~~~
@@ -103,7 +112,10 @@ Worked examples
 ``N = M = K = 3`` on the model alone, for all schemes and with 1, 2 and 4
 iterations. The expected matches are typed from the figures. The pointer
 states are the ones that the figures imply, with each arbiter pointing at the
-element it chooses. Every pointer not listed is 0.
+element it chooses. Both sets are preloaded alike and every pointer not listed
+is 0. The cells arrive in slot 0, so the figure's matching is matching 1,
+which reads and moves set 1, and the after-state is read from set 1. Set 0
+must still hold the preload.
 
 .. list-table::
    :header-rows: 1
@@ -113,7 +125,7 @@ element it chooses. Every pointer not listed is 0.
      - preloaded pointers
      - expected links 0, 1, 2
    * - CRRD, figures 2 to 4
-     - one each in VOQ(0,0), VOQ(0,3), VOQ(0,4), VOQ(0,6)
+     - one or three each in VOQ(0,0), VOQ(0,3), VOQ(0,4), VOQ(0,6)
      - P_L(0,2) = 3
      - VOQ 0, VOQ 4 (second iteration, idle with 1 iteration), VOQ 3
    * - CMSD, figures 5 to 7
@@ -128,14 +140,55 @@ element it chooses. Every pointer not listed is 0.
        on link 0
 
 The CRRD and CMSD examples check the phase-1 matches, the dispatch two slots
-later and the pointer moves. With one cell per VOQ no CM conflict arises, so
-the dispatch equals the phase-1 matches. The CRRD-OG example also checks that
-P_C(0,0) and P_C(0,1) move by one while P_C(0,2) and the pointers of IM 1
-stay, that the concurrent phase-1 match of VOQ(1,8) is dropped and leaves its
-link idle, and that the losing cell of VOQ(1,6) is dispatched two slots
-later. Run with::
+later and the pointer moves. Only IM 0 holds cells, so no CM conflict arises
+and the dispatch equals the phase-1 matches. The CRRD-OG example also checks
+that P_C(0,0) and P_C(0,1) move by one while P_C(0,2) and the pointers of
+IM 1 stay, that the concurrent phase-1 match of VOQ(1,8) is dropped and
+leaves its link idle, and that the losing cell of VOQ(1,6) is dispatched two
+slots later.
+
+With two sets the CRRD example no longer needs one cell per VOQ. With three
+cells per VOQ (1 and 4 iterations), matching 1 on set 1 and matching 2 on set
+0 both reproduce the figure, because both sets hold the figure's state.
+Matching 3 is the second matching of set 1 and runs on the moves of
+matching 1: with one iteration L(0,0), L(0,1) and L(0,2) take VOQ(0,3),
+VOQ(0,0) and VOQ(0,4), so L(0,1) is matched in the next slot of its set as
+the reference states, and with four iterations they take VOQ(0,3),
+VOQ(0,6) and VOQ(0,4).
+
+``set_alternation`` preloads the two sets differently and checks that two
+consecutive matchings each choose by their own set and that each one's
+grants move only its own set. It runs CRRD with one iteration. IMs 0 and 1
+hold two cells each in VOQ 0 (OM 0) and VOQ 1 (OM 1), and the scheduler is
+enabled for the samples of matchings 1 and 2 only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - preload (IMs 0 and 1, all others 0)
+     - phase 1 of IMs 0 and 1, links 0, 1, 2
+     - phase 2
+     - moves
+   * - 1 (matching 1)
+     - P_L(i,1) = 1, P_C(1,1) = 1
+     - VOQ 0, VOQ 1, idle
+     - LC(0,0) grants IM 0, LC(1,1) grants IM 1
+     - P_L(0,0) = 1, P_V(0,0) = 1, P_L(1,1) = 2, P_V(1,1) = 2,
+       P_C(0,0) = 1, P_C(1,1) = 2
+   * - 0 (matching 2)
+     - P_L(i,0) = P_L(i,2) = 1, P_V(i,1) = 2, P_C(1,0) = 1
+     - idle, VOQ 0, VOQ 1
+     - LC(1,0) grants IM 1, LC(2,1) grants IM 0
+     - P_L(0,2) = 2, P_V(0,1) = 0, P_L(1,1) = 1, P_V(1,0) = 2,
+       P_C(1,0) = 2, P_C(2,1) = 1
+
+Every pointer not listed keeps its preload in its own set. The expected
+values were worked out by hand from the matching rules. Run with::
 
   tools/simulate --filelist dv/model/model.f --top tb_model_examples --seed 1
+
+which is the row ``model_examples`` of the test table.
 
 Model-only throughput
 ~~~~~~~~~~~~~~~~~~~~~
@@ -143,68 +196,76 @@ Model-only throughput
 ``tb_model_only`` drives the model at ``N = M = K = 8`` with uniform
 Bernoulli traffic and 4 iterations. Every ingress port offers a cell per
 slot with the given probability to a uniformly chosen egress port. An IM
-refuses a cell when it already holds 512 cells or the VOQ holds 128 (the
-reset ``VOQ_LIMIT``), and it counts a cell until it is dispatched. The output
-modules are modelled by their timing alone: beat 0 of a cell dispatched on
-link ``r`` is written in the OM ``ImToOmLatency`` cycles after its IM read,
-the egress reader of OP(j,h) starts one cell per slot in slot cycle ``h`` and
-no earlier than 2 cycles after that write, and the credit message is on the
-bus 12 cycles after the egress read of beat 0 (the freed pulse 10 cycles
-after the read, and the earliest message 2 cycles after the pulse). Delivered throughput is the number of
-cells started by egress readers in the measured slots divided by
-``64`` times the number of measured slots.
+holds ``+im_cells`` cells (``ImCellCapacity`` of the package unless given)
+and refuses a cell by the admission rules of the interface description: when
+the fuller lane has no free row, or when the VOQ holds 128 cells (the reset
+``VOQ_LIMIT``) or at least as many cells as the fuller lane has free rows.
+The lanes are taken as evenly filled, and a cell is counted from its
+admission until it is dispatched. A refused cell is lost to the offered load,
+where the fabric would hold it in staging or count it as a VOQ limit drop.
+The output modules are modelled by their timing alone: beat 0 of a cell
+dispatched on link ``r`` is written in the OM ``ImToOmLatency`` cycles after
+its IM read, the egress reader of OP(j,h) starts one cell per slot in slot
+cycle ``h`` and no earlier than 2 cycles after that write, and the credit
+message is on the bus 12 cycles after the egress read of beat 0 (the freed
+pulse 10 cycles after the read, and the earliest message 2 cycles after the
+pulse). Delivered throughput is the number of cells started by egress
+readers in the measured slots divided by ``64`` times the number of measured
+slots. A run fails below 94%.
 
-.. list-table:: 95% load, 2,000 warm-up and 20,000 measured slots, seed 1
+.. list-table:: 95% load, 2,000 warm-up and 20,000 measured slots, 2,048 cells per IM, seed 1
    :header-rows: 1
 
    * - build
      - delivered
      - refused cells
      - lost requests per regular grant
+     - peak IM cells
      - target
    * - CRRD
-     - 71.83%
-     - 296,793 of 1,216,397
-     - 0.39
-     - 94%, not met
+     - 94.60%
+     - 57 of 1,216,397
+     - 0.063
+     - 1,877
+     - 94%, met
    * - CMSD
-     - 76.96%
-     - 231,266 of 1,216,397
-     - 0.30
-     - 94%, not met
-   * - CRRD-OG
-     - 95.03%
+     - 94.88%
      - 0
-     - 0.52
+     - 0.056
+     - 856
+     - 94%, met
+   * - CRRD-OG
+     - 95.04%
+     - 0
+     - 0.47 (96% of them taken by open grants)
+     - 238
      - 94%, met
 
-Each figure was measured with::
+The rows ``model_throughput_crrd``, ``model_throughput_cmsd`` and
+``model_throughput_crrd_og`` of the test table (group ``model``) run these
+figures, each for example with::
 
-  tools/simulate --filelist dv/model/model.f --top tb_model_only --seed 1 --plusarg scheme=crrd
+  tools/simulate --filelist dv/model/model.f --top tb_model_only --seed 1 --plusarg scheme=crrd --plusarg im_cells=2048
 
 with ``scheme`` set to ``crrd``, ``cmsd`` or ``crrdog``. A run takes about
-2 seconds. The ``load``, ``iterations``, ``warmup``, ``slots`` and
+3 seconds. The ``load``, ``iterations``, ``warmup``, ``slots`` and
 ``traffic_seed`` plusargs change the traffic, and ``ports``, ``links`` and
-``modules`` set ``N``, ``M`` and ``K``. At the layout size
-(``N = M = K = 4``, same load and slots) the three builds deliver 76.71%
-(CRRD), 71.40% (CMSD) and 95.07% (CRRD-OG).
+``modules`` set ``N``, ``M`` and ``K``.
 
-At 80% and 90% load the same runs deliver 71.82% and 71.85% (CRRD) and
-73.55% and 76.56% (CMSD), so both builds saturate below the offered load and
-the IM buffers fill. Conflicts in the CMs are the limit. Phase 1 of matching
-``s+1`` runs on pointers that do not include the grants of matching ``s``, so
-consecutive matchings repeat the same choices, and the desynchronization of
-the pointers that section 3 of the reference relies on is lost for every
-other matching. Runs of modified copies of the model, kept outside the
-repository, with the same traffic and slots support this. With 64 credits
-per pair CRRD still delivered 72.19%. With phase 1 seeing the pointer moves
-of the previous matching, which the slot pipeline cannot do, CRRD delivered
-87.40% and CMSD 94.82%. A separate, simplified implementation of the two
-schemes (no credits, arrivals counted at the slot start, 500 warm-up and
-3,000 measured slots), also kept outside the repository, gave 72.21% for CRRD
-and 76.47% for CMSD with the lag and 87.76% for CRRD without it. In CRRD-OG
-every lost request received an open grant, 96% of them were taken, and the
-open grants fill the outputs that the conflicts leave free.
+CRRD has the least margin. With traffic seeds 2, 3 and 4 it delivers 94.51%,
+94.55% and 94.57%. Its queues must grow deep before the pointers
+desynchronize: with 1,000,000 cells per IM it delivers the same 94.60% as with
+2,048 (its peak is 1,877 cells), and with 512 cells per IM it delivers 91.67%,
+below the target. With 512 cells and a plain refusal when the IM holds 512
+cells (no VOQ blocking by the free rows), it delivers 87.20%. At the layout
+size (``N = M = K = 4``, 2,048 cells per IM) the three builds deliver 94.83%
+(CRRD), 95.00% (CMSD) and 95.07% (CRRD-OG).
+
+A copy of the model with a single pointer set, kept outside the repository,
+delivers 74.51% (CRRD) and 77.34% (CMSD) with the same traffic and 2,048
+cells per IM. Phase 1 of matching ``s+1`` then runs on pointers that do not
+include the grants of matching ``s`` and repeats its choices, so the
+desynchronization that section 3 of the reference relies on is lost.
 
 Top-level testbench
 -------------------

@@ -7,10 +7,25 @@ package akm_model_pkg;
   localparam int InitialCredits = OmCellsPerPair;
   localparam int DefaultIterations = 4;
 
+  // pointer sets, one per matching parity
+  localparam int PointerSets = 2;
+  localparam int EverySet = -1;
+
   // indirect pointer kinds of the matcher space
   localparam int PointerKindLink = 0;
   localparam int PointerKindQueue = 1;
   localparam int PointerKindSlave = 2;
+  localparam int SlaveStride = 8;
+
+  // indirect pointer address fields
+  localparam int SpaceShift = 12;
+  localparam int SetShift = 11;
+  localparam int ModuleShift = 8;
+  localparam int KindShift = 6;
+  localparam int IndexMask = 'h3F;
+  localparam int ModuleMask = 'h7;
+  localparam int KindMask = 'h3;
+  localparam int OutputMask = 'h7;
 
   typedef logic [MaxQueues-1:0] queue_mask_t;
 
@@ -23,6 +38,18 @@ package akm_model_pkg;
     if (upper != '0) mask = upper;
     lowest = mask & (~mask + 1'b1);
     return $clog2(lowest);
+  endfunction
+
+  function automatic int matcher_pointer_address(int pointer_set, int module_index, int kind,
+                                                 int index);
+    return (int'(IndMatcher) << SpaceShift) | (pointer_set << SetShift) |
+        (module_index << ModuleShift) | (kind << KindShift) | index;
+  endfunction
+
+  function automatic int central_pointer_address(int pointer_set, int central_index,
+                                                 int output_module);
+    return (int'(IndCentral) << SpaceShift) | (pointer_set << SetShift) |
+        (central_index << ModuleShift) | output_module;
   endfunction
 
   typedef struct {
@@ -55,11 +82,11 @@ package akm_model_pkg;
     int sample_cells[MaxModules][MaxQueues];
     int sample_credits[MaxModules][MaxQueues];
 
-    // pointers
-    int link_pointer[MaxModules][MaxLinks];
-    int queue_pointer[MaxModules][MaxQueues];
-    int slave_pointer[MaxModules][MaxModules][MaxLinks];
-    int central_pointer[MaxLinks][MaxModules];
+    // pointers of both sets
+    int link_pointer[PointerSets][MaxModules][MaxLinks];
+    int queue_pointer[PointerSets][MaxModules][MaxQueues];
+    int slave_pointer[PointerSets][MaxModules][MaxModules][MaxLinks];
+    int central_pointer[PointerSets][MaxLinks][MaxModules];
 
     // requests of the matching in phase 2
     int request_queue[MaxModules][MaxLinks];
@@ -69,6 +96,7 @@ package akm_model_pkg;
     bit match_dropped[MaxModules][MaxLinks];
     int dispatch_queue[MaxModules][MaxLinks];
     bit dispatch_open[MaxModules][MaxLinks];
+    int phase1_set;
 
     queue_mask_t group_mask[MaxModules];
 
@@ -107,6 +135,7 @@ package akm_model_pkg;
       sched_enable = 1'b1;
       active_iterations = DefaultIterations;
       slot = 0;
+      phase1_set = 0;
       for (int i = 0; i < MaxModules; i++) begin
         eligible[i] = '0;
         for (int v = 0; v < MaxQueues; v++) begin
@@ -115,17 +144,23 @@ package akm_model_pkg;
           credits[i][v] = InitialCredits;
           sample_cells[i][v] = 0;
           sample_credits[i][v] = InitialCredits;
-          queue_pointer[i][v] = 0;
         end
         for (int r = 0; r < MaxLinks; r++) begin
-          link_pointer[i][r] = 0;
           request_queue[i][r] = Idle;
           match_queue[i][r] = Idle;
           match_dropped[i][r] = 1'b0;
           dispatch_queue[i][r] = Idle;
           dispatch_open[i][r] = 1'b0;
-          central_pointer[r][i] = 0;
-          for (int j = 0; j < MaxModules; j++) slave_pointer[i][j][r] = 0;
+        end
+      end
+      for (int set = 0; set < PointerSets; set++) begin
+        for (int i = 0; i < MaxModules; i++) begin
+          for (int v = 0; v < MaxQueues; v++) queue_pointer[set][i][v] = 0;
+          for (int r = 0; r < MaxLinks; r++) begin
+            link_pointer[set][i][r] = 0;
+            central_pointer[set][r][i] = 0;
+            for (int j = 0; j < MaxModules; j++) slave_pointer[set][i][j][r] = 0;
+          end
         end
       end
       admissions.delete();
@@ -141,18 +176,64 @@ package akm_model_pkg;
       counter_errors = 0;
     endfunction
 
-    // pointer preload, same spaces and indices as the indirect registers
-    function void preload_matcher(int module_index, int kind, int index, int value);
-      case (kind)
-        PointerKindLink: link_pointer[module_index][index] = value;
-        PointerKindQueue: queue_pointer[module_index][index] = value;
-        PointerKindSlave: slave_pointer[module_index][index/8][index%8] = value;
-        default: $error("model: pointer kind %0d does not exist", kind);
-      endcase
+    // pointer preload by IM or CM, kind and index, into one set or both
+    function void preload_matcher(int module_index, int kind, int index, int value,
+                                  int pointer_set = EverySet);
+      for (int set = 0; set < PointerSets; set++) begin
+        if (pointer_set != EverySet && pointer_set != set) continue;
+        case (kind)
+          PointerKindLink: link_pointer[set][module_index][index] = value;
+          PointerKindQueue: queue_pointer[set][module_index][index] = value;
+          PointerKindSlave:
+          slave_pointer[set][module_index][index/SlaveStride][index%SlaveStride] = value;
+          default: $error("model: pointer kind %0d does not exist", kind);
+        endcase
+      end
     endfunction
 
-    function void preload_central(int central_index, int output_module, int value);
-      central_pointer[central_index][output_module] = value;
+    function void preload_central(int central_index, int output_module, int value,
+                                  int pointer_set = EverySet);
+      for (int set = 0; set < PointerSets; set++) begin
+        if (pointer_set != EverySet && pointer_set != set) continue;
+        central_pointer[set][central_index][output_module] = value;
+      end
+    endfunction
+
+    // pointer preload by the indirect register address
+    function void preload_address(int address, int value);
+      int space;
+      int set;
+      space = (address >> SpaceShift) & 'hF;
+      set   = (address >> SetShift) & 1;
+      if (space == int'(IndMatcher)) begin
+        preload_matcher((address >> ModuleShift) & ModuleMask, (address >> KindShift) & KindMask,
+                        address & IndexMask, value, set);
+      end else if (space == int'(IndCentral)) begin
+        preload_central((address >> ModuleShift) & ModuleMask, address & OutputMask, value, set);
+      end else begin
+        $error("model: address %h is not a pointer", address);
+      end
+    endfunction
+
+    // pointer value at an indirect register address
+    function int pointer_at(int address);
+      int space;
+      int set;
+      int module_index;
+      int index;
+      space = (address >> SpaceShift) & 'hF;
+      set = (address >> SetShift) & 1;
+      module_index = (address >> ModuleShift) & ModuleMask;
+      index = address & IndexMask;
+      if (space == int'(IndCentral)) return central_pointer[set][module_index][address&OutputMask];
+      if (space != int'(IndMatcher)) return Idle;
+      case ((address >> KindShift) & KindMask)
+        PointerKindLink: return link_pointer[set][module_index][index];
+        PointerKindQueue: return queue_pointer[set][module_index][index];
+        PointerKindSlave:
+        return slave_pointer[set][module_index][index/SlaveStride][index%SlaveStride];
+        default: return Idle;
+      endcase
     endfunction
 
     function void configure(int iteration_count, bit enable);
@@ -229,8 +310,8 @@ package akm_model_pkg;
       end
     endfunction
 
-    // phase 1 of one IM on the slot sample
-    function void phase1_crrd(int i);
+    // phase 1 of one IM on the slot sample and pointer set
+    function void phase1(int i, int set);
       queue_mask_t available;
       int granted_queue[MaxLinks];
       bit link_matched[MaxLinks];
@@ -248,8 +329,8 @@ package akm_model_pkg;
         for (int r = 0; r < m; r++) begin
           granted_queue[r] = Idle;
           if (!link_matched[r]) begin
-            if (scheme == SchemeCmsd) granted_queue[r] = master_slave_grant(i, r, available);
-            else granted_queue[r] = round_robin_pick(available, link_pointer[i][r]);
+            if (scheme == SchemeCmsd) granted_queue[r] = master_slave_grant(i, r, set, available);
+            else granted_queue[r] = round_robin_pick(available, link_pointer[set][i][r]);
           end
           if (granted_queue[r] != Idle) any_grant = 1'b1;
         end
@@ -266,7 +347,7 @@ package akm_model_pkg;
           for (int link = 0; link < m; link++) begin
             if (granted_queue[link] == v) granting_links[link] = 1'b1;
           end
-          accepted = round_robin_pick(granting_links, queue_pointer[i][v]);
+          accepted = round_robin_pick(granting_links, queue_pointer[set][i][v]);
           match_queue[i][accepted] = v;
           link_matched[accepted] = 1'b1;
           available[v] = 1'b0;
@@ -275,7 +356,7 @@ package akm_model_pkg;
     endfunction
 
     // CMSD grant of link r: master picks a group, its slave picks a VOQ
-    function int master_slave_grant(int i, int r, queue_mask_t available);
+    function int master_slave_grant(int i, int r, int set, queue_mask_t available);
       queue_mask_t groups;
       queue_mask_t members;
       int j;
@@ -284,11 +365,11 @@ package akm_model_pkg;
       for (int group = 0; group < k; group++) begin
         if ((available & group_mask[group]) != '0) groups[group] = 1'b1;
       end
-      j = round_robin_pick(groups, link_pointer[i][r]);
+      j = round_robin_pick(groups, link_pointer[set][i][r]);
       if (j == Idle) return Idle;
       members = '0;
       for (int port = 0; port < n; port++) members[port] = available[port*k+j];
-      h = round_robin_pick(members, slave_pointer[i][j][r]);
+      h = round_robin_pick(members, slave_pointer[set][i][j][r]);
       return h * k + j;
     endfunction
 
@@ -296,9 +377,14 @@ package akm_model_pkg;
       bit granted[MaxModules][MaxLinks];
       int open_module[MaxModules][MaxLinks];
       int new_request[MaxModules][MaxLinks];
+      int phase2_set;
+
+      // matching s reads set s mod 2, phase 2 in slot s serves matching s-1
+      phase1_set = slot % PointerSets;
+      phase2_set = (slot + 1) % PointerSets;
 
       // phase 1 of the ending slot runs on pointers not yet moved at this edge
-      for (int i = 0; i < k; i++) phase1_crrd(i);
+      for (int i = 0; i < k; i++) phase1(i, phase1_set);
 
       // phase 2 of the previous matching in every CM
       for (int i = 0; i < k; i++) begin
@@ -318,7 +404,7 @@ package akm_model_pkg;
         losers = '0;
         for (int j = 0; j < k; j++) begin
           int winner;
-          winner = round_robin_pick(requesters[j], central_pointer[r][j]);
+          winner = round_robin_pick(requesters[j], central_pointer[phase2_set][r][j]);
           if (winner != Idle) begin
             granted[winner][r] = 1'b1;
             losers |= requesters[j];
@@ -330,7 +416,7 @@ package akm_model_pkg;
           for (int j = 0; j < k; j++) begin
             int receiver;
             if (requesters[j] != '0) continue;
-            receiver = round_robin_pick(losers & ~opened, central_pointer[r][j]);
+            receiver = round_robin_pick(losers & ~opened, central_pointer[phase2_set][r][j]);
             if (receiver != Idle) begin
               open_module[receiver][r] = j;
               opened[receiver] = 1'b1;
@@ -414,7 +500,7 @@ package akm_model_pkg;
         end
       end
 
-      // pointers move for regular grants only
+      // regular grants move the set of their own matching, open grants nothing
       for (int i = 0; i < k; i++) begin
         for (int r = 0; r < m; r++) begin
           int v;
@@ -425,13 +511,13 @@ package akm_model_pkg;
           j = v % k;
           h = v / k;
           if (scheme == SchemeCmsd) begin
-            link_pointer[i][r] = (j + 1) % k;
-            slave_pointer[i][j][r] = (h + 1) % n;
+            link_pointer[phase2_set][i][r] = (j + 1) % k;
+            slave_pointer[phase2_set][i][j][r] = (h + 1) % n;
           end else begin
-            link_pointer[i][r] = (v + 1) % queues;
+            link_pointer[phase2_set][i][r] = (v + 1) % queues;
           end
-          queue_pointer[i][v]   = (r + 1) % m;
-          central_pointer[r][j] = (i + 1) % k;
+          queue_pointer[phase2_set][i][v]   = (r + 1) % m;
+          central_pointer[phase2_set][r][j] = (i + 1) % k;
         end
       end
 

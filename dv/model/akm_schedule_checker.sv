@@ -40,13 +40,19 @@ module akm_schedule_checker
     stray_requests = 0;
   end
 
+  // pointer preloads, into both sets unless one is named
   task automatic preload_matcher(input int module_index, input int kind, input int index,
-                                 input int value);
-    model.preload_matcher(module_index, kind, index, value);
+                                 input int value, input int pointer_set = EverySet);
+    model.preload_matcher(module_index, kind, index, value, pointer_set);
   endtask
 
-  task automatic preload_central(input int central_index, input int output_module, input int value);
-    model.preload_central(central_index, output_module, value);
+  task automatic preload_central(input int central_index, input int output_module, input int value,
+                                 input int pointer_set = EverySet);
+    model.preload_central(central_index, output_module, value, pointer_set);
+  endtask
+
+  task automatic preload_address(input int address, input int value);
+    model.preload_address(address, value);
   endtask
 
   function automatic void report_mismatch(int i, int r, int expected, int seen);

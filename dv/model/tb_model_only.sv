@@ -41,9 +41,24 @@ module tb_model_only;
   longint            delivered;
   longint            dispatched;
   longint            cycle_count;
+  int                im_capacity;
   int                im_cells          [    MaxModules];
   int                peak_im_cells;
   int                peak_output_queue;
+
+  // lanes taken as evenly filled, so the fuller lane holds the larger half
+  function automatic int free_rows_min(int module_index);
+    return im_capacity / 2 - (im_cells[module_index] + 1) / 2;
+  endfunction
+
+  // the ingress waits for a free row in each lane, and a VOQ is blocked at its limit or at the
+  // free rows of the fuller lane; both count as refused here
+  function automatic bit voq_blocked(int module_index, int queue);
+    int free_rows;
+    free_rows = free_rows_min(module_index);
+    return free_rows < 1 || model.occupancy[module_index][queue] >= VoqLimit ||
+        model.occupancy[module_index][queue] >= free_rows;
+  endfunction
 
   function automatic void admit_arrivals(int slot_cycle, bit measure);
     if (slot_cycle >= ports) return;
@@ -56,7 +71,7 @@ module tb_model_only;
       destination = $urandom_range(fabric_ports - 1);
       queue = (destination % ports) * modules + destination / ports;
       if (measure) offered++;
-      if (im_cells[i] >= ImCellCapacity || model.occupancy[i][queue] >= VoqLimit) begin
+      if (voq_blocked(i, queue)) begin
         if (measure) refused++;
         continue;
       end
@@ -129,6 +144,7 @@ module tb_model_only;
     if (!$value$plusargs("warmup=%d", warmup_slots)) warmup_slots = 2000;
     if (!$value$plusargs("slots=%d", measured_slots)) measured_slots = 20000;
     if (!$value$plusargs("traffic_seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("im_cells=%d", im_capacity)) im_capacity = ImCellCapacity;
     case (scheme_name)
       "crrd":   scheme = SchemeCrrd;
       "cmsd":   scheme = SchemeCmsd;
@@ -171,7 +187,8 @@ module tb_model_only;
     offered_load = 100.0 * offered / (real'(fabric_ports) * measured_slots);
     $display("model only: N=%0d M=%0d K=%0d, scheme %s, %0d iterations, load %0d%%", ports, links,
              modules, scheme_name, iterations, load_percent);
-    $display("model only: %0d warm-up and %0d measured slots", warmup_slots, measured_slots);
+    $display("model only: %0d warm-up and %0d measured slots, %0d cells per IM", warmup_slots,
+             measured_slots, im_capacity);
     $display(
         "model only: offered %0d cells (%.2f%%), refused %0d, dispatched %.2f%%, delivered %0d cells",
         offered, offered_load, refused, dispatch_rate, delivered);
