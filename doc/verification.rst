@@ -48,8 +48,15 @@ The cycle timing of the inputs follows the VOQ manager description.
      - occupancy at the end of ``t``, so an admission in cycle 7 is in the
        sample taken at that edge
    * - credit message in cycle ``t`` (``valid``, not ``reply``, good parity,
-       ``source`` below ``K``)
+       ``source`` below ``K``, the port's current epoch, VOQ not frozen in
+       ``t``)
      - credits at the end of ``t+1``
+   * - reply in cycle ``t`` (``valid``, ``reply``, good parity, the port's
+       current epoch, VOQ frozen in ``t`` and no freeze of the port at the
+       end of ``t``)
+     - credits set to ``8 - count`` (0 for a count of 8 or more) and the
+       VOQ unfrozen at the end of ``t+1``, replacing every other credit
+       change of that edge
    * - scheduler enable
      - the value in cycle 7 applies to the sample taken at the end of that
        cycle
@@ -57,12 +64,30 @@ The cycle timing of the inputs follows the VOQ manager description.
      - the value in cycle 0 applies to the phase 1 of that slot
    * - dispatch of a cell
      - occupancy and in flight fall at the end of cycle 0 of the data slot
+   * - mask change (``mask_update``, ``mask_value``) in slot ``t``
+     - from slot ``t+2`` phase 1 leaves out the masked links, and a masked
+       CM captures no request, so it gives no regular or open grant and moves
+       no pointer. The later of two changes in one slot is used.
+   * - resync change (``resync_update``, scope and index) in slot ``t``
+     - at the end of slot ``t+1`` the VOQ of every covered port is frozen in
+       every IM and the port's epoch advances once per change. A VOQ frozen in
+       cycle 7 or at the edge is not in the sample, and one frozen in cycle 0
+       of a phase-2 slot takes no open grant.
+   * - request on LI(i,r) in cycle 0 with bad parity, or valid with an OM
+       index of ``K`` or above
+     - CM(r) does not capture it, so the request is lost
+   * - grant on LI(i,r) in cycle 4 with bad parity
+     - IM ``i`` takes it as no grant. A regular grant still moves P_C(r,j),
+       and the IM pointers do not move.
 
-The model does not model CM masking, link enables, the resync freeze and
-epochs, the starvation watchdog, or any corrupted request, grant or accept.
-It takes admissions as observed, so it does not model the ingress checks, the
-VOQ limit or the buffer. A test with any of these must leave the schedule
-check disabled.
+The freeze, the epochs and the replies follow the credit resynchronization of
+the VOQ manager description. The model takes a timeout restart as the new
+resync change that the fault manager broadcasts, so it keeps no timeout count
+of its own. It does not model the starvation watchdog or the error log, which
+change no dispatch, and an accept with bad parity changes no dispatch either,
+because the IM sends the cell and the CM switches by its own grants. The model
+takes admissions as observed, so it does not model the ingress checks, the
+VOQ limit or the buffer.
 
 Schedule checker
 ~~~~~~~~~~~~~~~~
@@ -92,6 +117,40 @@ also an error.
      - credit bus of egress port ``p``
    * - ``read_request[i][r]``, ``read_queue[i][r]``
      - ``read_port[r]`` of IM ``i``
+   * - ``control``
+     - the control broadcast (``control.ctrl`` of the fabric), for the mask
+       and resync changes
+   * - ``request_message[i][r]``, ``grant_message[i][r]``
+     - ``request`` and ``grant`` of ``sched_link[i*M + r]``, as the CM and
+       the IM receive them
+
+``control``, ``request_message`` and ``grant_message`` default to zero, which
+the model reads as no change and no corrupted message. A test that masks a CM,
+resynchronizes credits or corrupts requests or grants keeps the schedule check
+on by connecting them. A fault injected by forcing a message must be seen by
+the checker as the receiving unit sees it, so the checker samples every input
+at the rising edge, as the units do. The top-level harness connects the
+checker as follows::
+
+  akm_schedule_checker #(.N(N), .M(M), .K(K), .Scheme(scheme_e'(Scheme))) u_schedule_checker (
+      .clk(clk),
+      .rst(internal_reset),
+      .check_enable(1'b1),
+      .sched_enable(dut.control.ctrl.sched_enable),
+      .iterations_minus_one(dut.control.ctrl.iterations_minus_one),
+      .slot_cycle(im_slot_cycle[0]),
+      .admit_valid(admit_valid),
+      .admit_voq(admit_voq),
+      .credit_message(credit_message),
+      .read_request(read_request),
+      .read_queue(read_queue),
+      .control(dut.control.ctrl),
+      .request_message(link_request),
+      .grant_message(link_grant)
+  );
+
+where ``link_request[i][r]`` and ``link_grant[i][r]`` are the ``request`` and
+``grant`` of ``dut.sched_link[i*M + r]``.
 
 Each mismatch is reported with ``$error`` giving the slot, the IM, the link
 and the expected and seen VOQ, up to ``PrintLimit`` messages, and counted. At
@@ -189,6 +248,113 @@ values were worked out by hand from the matching rules. Run with::
   tools/simulate --filelist dv/model/model.f --top tb_model_examples --seed 1
 
 which is the row ``model_examples`` of the test table.
+
+Masks and resynchronizations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_model_faults`` (row ``model_faults``) drives the model alone at
+``N = M = K = 3`` through the mask, resync and credit inputs and checks the
+slot of every effect against the rules above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - checked
+   * - mask
+     - CRRD, 4 iterations, IM 0 holds 8 cells in every VOQ. Two mask changes
+       in slot 4 (CM 2, then CM 1), and an unmask in slot 9.
+     - Link 1 is matched in phase 1 up to slot 5 and carries its cell in
+       data slot 6. From slot 6 it is never matched, its request of slot 5
+       is lost, and it carries nothing in data slots 7 to 12. Link 2 is never
+       masked. Link 1 is matched again in slot 11 and carries a cell in data
+       slot 13.
+   * - resync
+     - CRRD, 1 iteration, IM 0 holds 3 cells for port 1 (VOQ 3). A resync of
+       port 1 in slot 1, then a credit, a reply of the old epoch and a reply
+       of the new epoch in cycle 6 of slot 6. A resync of every port in slot
+       9, and a reply to IM 1 in cycle 7 of slot 10.
+     - VOQ 3 of every IM is frozen and out of the sample from the end of
+       slot 2, the epoch is 1, the match of slot 2 is still dispatched, and
+       nothing is matched while frozen. The credit and the old reply are
+       ignored. The reply sets the credits to 6 and unfreezes VOQ 3, which
+       joins the sample one slot later. Afterwards a credit of epoch 0 is
+       ignored and one of epoch 1 counts. The reply at the freeze edge
+       changes nothing, and the epoch becomes 2.
+   * - open grant and freeze
+     - CRRD-OG, 1 iteration. IMs 0 and 1 request LC(0,0), and IM 1 holds a
+       cell for port 3. Run with and without a resync of port 3 in slot 0.
+     - IM 1 loses and gets an open grant for OM 1. Without the resync it
+       sends the cell of port 3, and with it the link stays idle.
+
+Schedule check in the fault tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every fault that the fault tests inject either changes the schedule through
+an input that the checker observes (a mask or resync broadcast, a credit
+message or reply, a request or grant with bad parity) or does not change it
+(a corrupted accept, notice, link cell or SRAM word). So every fault test can
+keep the schedule check on once its testbench connects the checker as shown
+above. Until then ``tb_faults`` runs without it. The model does not cover a
+request or grant whose bits other than parity are corrupted with parity kept
+good (beyond a request for an OM index of ``K`` or above), which the fault
+model does not inject.
+
+The check was run on every fault test at ``N = M = K = 4``, seed 1, from a
+copy of ``tb_faults`` with the checker connected as above. These runs were
+made against the fabric before it had two pointer sets, with a copy of the
+model that uses one set for every matching, and must be repeated with the
+fabric and model of two sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cells compared
+     - mismatches
+   * - ``grant_last_cell``
+     - 1
+     - 0
+   * - ``mask_in_flight``
+     - 5,277
+     - 0
+   * - ``mask_target``
+     - 6,145
+     - 0 (the test fails its throughput target, a known issue)
+   * - ``og_emptied``
+     - 1,920
+     - 0
+   * - ``resync_race``
+     - 5,602
+     - 0
+   * - ``resync_parity``
+     - 2,621
+     - 0
+   * - ``r3_og_frozen``
+     - 3,180
+     - 0
+   * - ``r4_two_cms``
+     - 2,172
+     - 0
+   * - ``r5_sideband``
+     - 1,017
+     - 0
+   * - ``r5_idle``
+     - 1,277
+     - 0
+   * - ``c1_bad_grants``
+     - 362
+     - 0
+   * - ``c2_unexpected``
+     - 21
+     - 0
+   * - ``sram_sbe``
+     - 1,332
+     - 0
+
+With the grant rule taken out of the model copy, ``grant_last_cell`` gave 2
+mismatches, and with the CM mask taken out, ``mask_in_flight`` gave 5,854.
 
 Model-only throughput
 ~~~~~~~~~~~~~~~~~~~~~

@@ -3,9 +3,11 @@ package akm_model_pkg;
 
   localparam int MaxLinks = 8;
   localparam int MaxQueues = MaxModules * MaxPorts;
+  localparam int MaxFabricPorts = MaxModules * MaxPorts;
   localparam int Idle = -1;
   localparam int InitialCredits = OmCellsPerPair;
   localparam int DefaultIterations = 4;
+  localparam int Epochs = 1 << EpochWidth;
 
   // pointer sets, one per matching parity
   localparam int PointerSets = 2;
@@ -28,6 +30,7 @@ package akm_model_pkg;
   localparam int OutputMask = 'h7;
 
   typedef logic [MaxQueues-1:0] queue_mask_t;
+  typedef logic [MaxLinks-1:0] link_mask_t;
 
   // first set bit of mask at or after start, wrapping to bit 0
   function automatic int round_robin_pick(input queue_mask_t mask, input int start);
@@ -58,11 +61,20 @@ package akm_model_pkg;
     int count;
   } counter_update_t;
 
+  typedef struct {
+    int port;
+    int source;
+    bit reply;
+    int epoch;
+    int count;
+  } credit_message_t;
+
   class akm_dispatch_model;
     int n;
     int m;
     int k;
     int queues;
+    int fabric_ports;
     scheme_e scheme;
 
     // configuration, taken with the slot sample
@@ -100,10 +112,30 @@ package akm_model_pkg;
 
     queue_mask_t group_mask[MaxModules];
 
+    // CM mask in force, staged at the end of the slot it was seen in
+    link_mask_t mask;
+    bit mask_staged_valid;
+    link_mask_t mask_staged;
+    bit mask_seen_valid;
+    link_mask_t mask_seen;
+
+    // requests and grants of the running phase 2 that arrived with bad parity
+    bit request_dropped[MaxModules][MaxLinks];
+    bit grant_dropped[MaxModules][MaxLinks];
+
+    // resync freeze and epochs
+    bit frozen[MaxModules][MaxQueues];
+    bit frozen_slot_start[MaxModules][MaxQueues];
+    bit frozen_last_cycle[MaxModules][MaxQueues];
+    int epoch[MaxFabricPorts];
+    int resync_staged[MaxFabricPorts];
+    int resync_seen[MaxFabricPorts];
+
     // events of the current cycle and the credit register stage
     counter_update_t admissions[$];
-    counter_update_t credit_arrivals[$];
+    credit_message_t credit_arrivals[$];
     counter_update_t credit_registered[$];
+    counter_update_t reply_registered[$];
     counter_update_t reads[$];
 
     // statistics
@@ -113,6 +145,8 @@ package akm_model_pkg;
     longint open_grants_taken;
     longint dropped_matches;
     longint dispatched_cells;
+    longint ignored_credits;
+    longint replies_taken;
     int counter_errors;
 
     function new(int ports, int links, int modules, scheme_e scheme_select);
@@ -120,6 +154,7 @@ package akm_model_pkg;
       m = links;
       k = modules;
       queues = ports * modules;
+      fabric_ports = ports * modules;
       scheme = scheme_select;
       for (int j = 0; j < MaxModules; j++) begin
         group_mask[j] = '0;
@@ -136,6 +171,16 @@ package akm_model_pkg;
       active_iterations = DefaultIterations;
       slot = 0;
       phase1_set = 0;
+      mask = '0;
+      mask_staged_valid = 1'b0;
+      mask_staged = '0;
+      mask_seen_valid = 1'b0;
+      mask_seen = '0;
+      for (int p = 0; p < MaxFabricPorts; p++) begin
+        epoch[p] = 0;
+        resync_staged[p] = 0;
+        resync_seen[p] = 0;
+      end
       for (int i = 0; i < MaxModules; i++) begin
         eligible[i] = '0;
         for (int v = 0; v < MaxQueues; v++) begin
@@ -144,6 +189,9 @@ package akm_model_pkg;
           credits[i][v] = InitialCredits;
           sample_cells[i][v] = 0;
           sample_credits[i][v] = InitialCredits;
+          frozen[i][v] = 1'b0;
+          frozen_slot_start[i][v] = 1'b0;
+          frozen_last_cycle[i][v] = 1'b0;
         end
         for (int r = 0; r < MaxLinks; r++) begin
           request_queue[i][r] = Idle;
@@ -151,6 +199,8 @@ package akm_model_pkg;
           match_dropped[i][r] = 1'b0;
           dispatch_queue[i][r] = Idle;
           dispatch_open[i][r] = 1'b0;
+          request_dropped[i][r] = 1'b0;
+          grant_dropped[i][r] = 1'b0;
         end
       end
       for (int set = 0; set < PointerSets; set++) begin
@@ -166,6 +216,7 @@ package akm_model_pkg;
       admissions.delete();
       credit_arrivals.delete();
       credit_registered.delete();
+      reply_registered.delete();
       reads.delete();
       regular_grants = 0;
       lost_requests = 0;
@@ -173,6 +224,8 @@ package akm_model_pkg;
       open_grants_taken = 0;
       dropped_matches = 0;
       dispatched_cells = 0;
+      ignored_credits = 0;
+      replies_taken = 0;
       counter_errors = 0;
     endfunction
 
@@ -241,6 +294,34 @@ package akm_model_pkg;
       sched_enable = enable;
     endfunction
 
+    // mask and resync changes of the control broadcast in the current cycle
+    function void control(bit mask_update, link_mask_t mask_value, bit resync_update,
+                          resync_scope_e resync_scope, int resync_index);
+      if (mask_update) begin
+        mask_seen_valid = 1'b1;
+        mask_seen = mask_value;
+      end
+      if (resync_update) begin
+        for (int p = 0; p < fabric_ports; p++) begin
+          if (resync_scope == ResyncAll ||
+              (resync_scope == ResyncModule && p / n == resync_index) ||
+              (resync_scope == ResyncPort && p == resync_index)) begin
+            resync_seen[p]++;
+          end
+        end
+      end
+    endfunction
+
+    // a request of IM i on link r that its CM drops, in cycle 0 of phase 2
+    function void corrupt_request(int module_index, int link);
+      request_dropped[module_index][link] = 1'b1;
+    endfunction
+
+    // a grant on link r that IM i takes as no grant, in cycle 4 of phase 2
+    function void corrupt_grant(int module_index, int link);
+      grant_dropped[module_index][link] = 1'b1;
+    endfunction
+
     // inputs of the current cycle
     function void admit(int module_index, int queue);
       counter_update_t update;
@@ -250,21 +331,71 @@ package akm_model_pkg;
       admissions.push_back(update);
     endfunction
 
+    // a message with good parity on the credit bus of egress port p
+    function void credit_message(int port, int source, bit reply, int message_epoch, int count);
+      credit_message_t message;
+      message.port = port;
+      message.source = source;
+      message.reply = reply;
+      message.epoch = message_epoch;
+      message.count = count;
+      credit_arrivals.push_back(message);
+    endfunction
+
+    // a credit of the current epoch, for traffic without resyncs
     function void credit(int module_index, int output_module, int port, int count);
-      counter_update_t update;
-      update.module_index = module_index;
-      update.queue = port * k + output_module;
-      update.count = count;
-      credit_arrivals.push_back(update);
+      int p;
+      p = output_module * n + port;
+      credit_message(p, module_index, 1'b0, epoch[p], count);
+    endfunction
+
+    // classify the messages of this cycle against the state of this cycle
+    function void receive_credits(bit last_cycle);
+      foreach (credit_arrivals[index]) begin
+        credit_message_t message;
+        counter_update_t update;
+        int v;
+        message = credit_arrivals[index];
+        if (message.source >= k || message.epoch != epoch[message.port]) begin
+          ignored_credits++;
+          continue;
+        end
+        v = (message.port % n) * k + message.port / n;
+        update.module_index = message.source;
+        update.queue = v;
+        update.count = message.count;
+        if (!message.reply) begin
+          if (frozen[message.source][v]) ignored_credits++;
+          else credit_registered.push_back(update);
+        end else if (frozen[message.source][v] &&
+                     !(last_cycle && resync_staged[message.port] > 0)) begin
+          reply_registered.push_back(update);
+        end else begin
+          ignored_credits++;
+        end
+      end
+      credit_arrivals.delete();
     endfunction
 
     // end of one clock cycle
     function void tick(int slot_cycle);
       bit last_cycle;
+      counter_update_t arrived_credits[$];
+      counter_update_t arrived_replies[$];
       last_cycle = slot_cycle == LastSlotCycle;
 
       // the matcher takes the iteration count at the end of cycle 0
-      if (slot_cycle == 0) active_iterations = iterations;
+      if (slot_cycle == 0) begin
+        active_iterations = iterations;
+        frozen_slot_start = frozen;
+      end
+      if (last_cycle) frozen_last_cycle = frozen;
+
+      arrived_credits = credit_registered;
+      arrived_replies = reply_registered;
+      credit_registered.delete();
+      reply_registered.delete();
+      receive_credits(last_cycle);
 
       foreach (reads[index]) begin
         occupancy[reads[index].module_index][reads[index].queue]--;
@@ -278,16 +409,37 @@ package akm_model_pkg;
         occupancy[admissions[index].module_index][admissions[index].queue]++;
       end
       admissions.delete();
-      foreach (credit_registered[index]) begin
-        credits[credit_registered[index].module_index][credit_registered[index].queue] +=
-            credit_registered[index].count;
+      foreach (arrived_credits[index]) begin
+        credits[arrived_credits[index].module_index][arrived_credits[index].queue] +=
+            arrived_credits[index].count;
       end
-      credit_registered = credit_arrivals;
-      credit_arrivals.delete();
+
+      // a reply replaces every other credit change of its edge
+      foreach (arrived_replies[index]) begin
+        int count;
+        count = arrived_replies[index].count;
+        credits[arrived_replies[index].module_index][arrived_replies[index].queue] =
+            count >= InitialCredits ? 0 : InitialCredits - count;
+        frozen[arrived_replies[index].module_index][arrived_replies[index].queue] = 1'b0;
+        replies_taken++;
+      end
 
       if (last_cycle) begin
+        apply_resyncs();
         take_sample();
         slot++;
+      end
+    endfunction
+
+    // freeze the ports of the resyncs seen in the previous slot
+    function void apply_resyncs();
+      for (int p = 0; p < fabric_ports; p++) begin
+        if (resync_staged[p] > 0) begin
+          for (int i = 0; i < k; i++) frozen[i][(p%n)*k+p/n] = 1'b1;
+          epoch[p] = (epoch[p] + resync_staged[p]) % Epochs;
+        end
+        resync_staged[p] = resync_seen[p];
+        resync_seen[p]   = 0;
       end
     endfunction
 
@@ -305,7 +457,8 @@ package akm_model_pkg;
           end
           sample_cells[i][v] = occupancy[i][v] - inflight[i][v];
           sample_credits[i][v] = credits[i][v];
-          eligible[i][v] = sched_enable && sample_cells[i][v] > 0 && credits[i][v] > 0;
+          eligible[i][v] = sched_enable && sample_cells[i][v] > 0 && credits[i][v] > 0 &&
+              !frozen_last_cycle[i][v] && !frozen[i][v];
         end
       end
     endfunction
@@ -317,7 +470,7 @@ package akm_model_pkg;
       bit link_matched[MaxLinks];
       available = eligible[i];
       for (int r = 0; r < m; r++) begin
-        link_matched[r]   = 1'b0;
+        link_matched[r]   = mask[r];
         match_queue[i][r] = Idle;
       end
 
@@ -374,6 +527,7 @@ package akm_model_pkg;
     endfunction
 
     function void end_slot();
+      bit central_granted[MaxModules][MaxLinks];
       bit granted[MaxModules][MaxLinks];
       int open_module[MaxModules][MaxLinks];
       int new_request[MaxModules][MaxLinks];
@@ -386,10 +540,10 @@ package akm_model_pkg;
       // phase 1 of the ending slot runs on pointers not yet moved at this edge
       for (int i = 0; i < k; i++) phase1(i, phase1_set);
 
-      // phase 2 of the previous matching in every CM
+      // phase 2 of the previous matching in every unmasked CM
       for (int i = 0; i < k; i++) begin
         for (int r = 0; r < m; r++) begin
-          granted[i][r] = 1'b0;
+          central_granted[i][r] = 1'b0;
           open_module[i][r] = Idle;
         end
       end
@@ -397,16 +551,19 @@ package akm_model_pkg;
         queue_mask_t requesters[MaxModules];
         queue_mask_t losers;
         queue_mask_t opened;
+        if (mask[r]) continue;
         for (int j = 0; j < k; j++) requesters[j] = '0;
         for (int i = 0; i < k; i++) begin
-          if (request_queue[i][r] != Idle) requesters[request_queue[i][r]%k][i] = 1'b1;
+          if (request_queue[i][r] != Idle && !request_dropped[i][r]) begin
+            requesters[request_queue[i][r]%k][i] = 1'b1;
+          end
         end
         losers = '0;
         for (int j = 0; j < k; j++) begin
           int winner;
           winner = round_robin_pick(requesters[j], central_pointer[phase2_set][r][j]);
           if (winner != Idle) begin
-            granted[winner][r] = 1'b1;
+            central_granted[winner][r] = 1'b1;
             losers |= requesters[j];
             losers[winner] = 1'b0;
           end
@@ -422,6 +579,14 @@ package akm_model_pkg;
               opened[receiver] = 1'b1;
             end
           end
+        end
+      end
+
+      // a grant with bad parity is no grant at the IM
+      for (int i = 0; i < k; i++) begin
+        for (int r = 0; r < m; r++) begin
+          granted[i][r] = central_granted[i][r] && !grant_dropped[i][r];
+          if (grant_dropped[i][r]) open_module[i][r] = Idle;
         end
       end
 
@@ -459,7 +624,7 @@ package akm_model_pkg;
           candidates = '0;
           for (int q = 0; q < queues; q++) begin
             candidates[q] = sample_cells[i][q] + lost[q] >= 1 &&
-                sample_credits[i][q] + lost[q] >= 1;
+                sample_credits[i][q] + lost[q] >= 1 && !frozen_slot_start[i][q];
           end
           candidates &= group_mask[open_module[i][r]] & ~regular & ~taken;
           v = round_robin_pick(candidates, 0);
@@ -500,14 +665,16 @@ package akm_model_pkg;
         end
       end
 
-      // regular grants move the set of their own matching, open grants nothing
+      // regular grants move the set of their own matching, open grants nothing. P_C
+      // moves for every regular grant sent, the IM pointers for every one received.
       for (int i = 0; i < k; i++) begin
         for (int r = 0; r < m; r++) begin
           int v;
           int j;
           int h;
-          if (!granted[i][r]) continue;
           v = request_queue[i][r];
+          if (central_granted[i][r]) central_pointer[phase2_set][r][v%k] = (i + 1) % k;
+          if (!granted[i][r]) continue;
           j = v % k;
           h = v / k;
           if (scheme == SchemeCmsd) begin
@@ -516,14 +683,23 @@ package akm_model_pkg;
           end else begin
             link_pointer[phase2_set][i][r] = (v + 1) % queues;
           end
-          queue_pointer[phase2_set][i][v]   = (r + 1) % m;
-          central_pointer[phase2_set][r][j] = (i + 1) % k;
+          queue_pointer[phase2_set][i][v] = (r + 1) % m;
         end
       end
 
       for (int i = 0; i < k; i++) begin
-        for (int r = 0; r < m; r++) request_queue[i][r] = new_request[i][r];
+        for (int r = 0; r < m; r++) begin
+          request_queue[i][r] = new_request[i][r];
+          request_dropped[i][r] = 1'b0;
+          grant_dropped[i][r] = 1'b0;
+        end
       end
+
+      // link enables and CM masks change two slot boundaries after the broadcast
+      if (mask_staged_valid) mask = mask_staged;
+      mask_staged_valid = mask_seen_valid;
+      mask_staged = mask_seen;
+      mask_seen_valid = 1'b0;
     endfunction
 
   endclass

@@ -18,7 +18,10 @@ module akm_schedule_checker
     input logic        [             K-1:0][N-1:0][VoqWidth-1:0] admit_voq,
     input credit_msg_t [           K*N-1:0]                      credit_message,
     input logic        [             K-1:0][M-1:0]               read_request,
-    input logic        [             K-1:0][M-1:0][VoqWidth-1:0] read_queue
+    input logic        [             K-1:0][M-1:0][VoqWidth-1:0] read_queue,
+    input ctrl_t                                                 control = '0,
+    input request_t    [             K-1:0][M-1:0]               request_message = '0,
+    input grant_t      [             K-1:0][M-1:0]               grant_message = '0
 );
 
   akm_dispatch_model model;
@@ -104,18 +107,35 @@ module akm_schedule_checker
         end
       end
 
-      for (int j = 0; j < K; j++) begin
-        for (int h = 0; h < N; h++) begin
-          credit_msg_t message;
-          message = credit_message[j*N+h];
-          if (message.valid && !message.reply && message.parity == credit_parity(
-                  message
-              ) && int'(message.source) < K) begin
-            model.credit(int'(message.source), j, h, int'(message.count));
+      // requests and grants that arrive with bad parity
+      for (int i = 0; i < K; i++) begin
+        for (int r = 0; r < M; r++) begin
+          if (cycle == RequestCycle &&
+              (request_message[i][r].parity !== request_parity(request_message[i][r]) ||
+               (request_message[i][r].valid === 1'b1 &&
+                int'(request_message[i][r].module_index) >= K))) begin
+            model.corrupt_request(i, r);
+          end
+          if (cycle == GrantCycle &&
+              grant_message[i][r].parity !== grant_parity(grant_message[i][r])) begin
+            model.corrupt_grant(i, r);
           end
         end
       end
 
+      // every IM drops a message with bad parity
+      for (int p = 0; p < K * N; p++) begin
+        credit_msg_t message;
+        message = credit_message[p];
+        if (message.valid === 1'b1 && message.parity == credit_parity(message)) begin
+          model.credit_message(p, int'(message.source), message.reply, int'(message.epoch),
+                               int'(message.count));
+        end
+      end
+
+      model.control(control.mask_update === 1'b1, link_mask_t'(control.mask_value),
+                    control.resync_update === 1'b1, control.resync_scope,
+                    int'(control.resync_index));
       model.configure(int'(iterations_minus_one) + 1, sched_enable);
       model.tick(cycle);
     end
@@ -126,9 +146,9 @@ module akm_schedule_checker
         "schedule: %0d link slots compared, %0d cells and %0d idle matched, %0d mismatches, %0d stray read requests, %0d cells admitted",
         compared_slots, matched_cells, matched_idle, mismatches, stray_requests, admitted_cells);
     $display(
-        "schedule: model %0d regular grants, %0d lost requests, %0d open grants (%0d taken), %0d dropped matches",
+        "schedule: model %0d regular grants, %0d lost requests, %0d open grants (%0d taken), %0d dropped matches, %0d replies taken, %0d credit messages ignored",
         model.regular_grants, model.lost_requests, model.open_grants, model.open_grants_taken,
-        model.dropped_matches);
+        model.dropped_matches, model.replies_taken, model.ignored_credits);
   endfunction
 
   final begin
