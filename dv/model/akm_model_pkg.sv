@@ -334,11 +334,11 @@ package akm_model_pkg;
     // a message with good parity on the credit bus of egress port p
     function void credit_message(int port, int source, bit reply, int message_epoch, int count);
       credit_message_t message;
-      message.port = port;
+      message.port   = port;
       message.source = source;
-      message.reply = reply;
-      message.epoch = message_epoch;
-      message.count = count;
+      message.reply  = reply;
+      message.epoch  = message_epoch;
+      message.count  = count;
       credit_arrivals.push_back(message);
     endfunction
 
@@ -689,9 +689,9 @@ package akm_model_pkg;
 
       for (int i = 0; i < k; i++) begin
         for (int r = 0; r < m; r++) begin
-          request_queue[i][r] = new_request[i][r];
+          request_queue[i][r]   = new_request[i][r];
           request_dropped[i][r] = 1'b0;
-          grant_dropped[i][r] = 1'b0;
+          grant_dropped[i][r]   = 1'b0;
         end
       end
 

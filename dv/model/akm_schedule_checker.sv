@@ -110,16 +110,17 @@ module akm_schedule_checker
       // requests and grants that arrive with bad parity
       for (int i = 0; i < K; i++) begin
         for (int r = 0; r < M; r++) begin
-          if (cycle == RequestCycle &&
-              (request_message[i][r].parity !== request_parity(request_message[i][r]) ||
-               (request_message[i][r].valid === 1'b1 &&
-                int'(request_message[i][r].module_index) >= K))) begin
-            model.corrupt_request(i, r);
-          end
-          if (cycle == GrantCycle &&
-              grant_message[i][r].parity !== grant_parity(grant_message[i][r])) begin
-            model.corrupt_grant(i, r);
-          end
+          request_t request;
+          grant_t   grant;
+          bit       request_bad;
+          bit       grant_bad;
+          request = request_message[i][r];
+          grant = grant_message[i][r];
+          request_bad = request.parity !== request_parity(request) ||
+              (request.valid === 1'b1 && int'(request.module_index) >= K);
+          grant_bad = grant.parity !== grant_parity(grant);
+          if (cycle == RequestCycle && request_bad) model.corrupt_request(i, r);
+          if (cycle == GrantCycle && grant_bad) model.corrupt_grant(i, r);
         end
       end
 

@@ -244,10 +244,10 @@ module tb_model_examples;
                  matcher_pointer_address(1, 1, PointerKindLink, 1)));
     expect_equal("alternation set 1 P_V(1,1)", 2, model.pointer_at(
                  matcher_pointer_address(1, 1, PointerKindQueue, 1)));
-    expect_equal("alternation set 1 P_C(0,0)", 1, model.pointer_at(
-                 central_pointer_address(1, 0, 0)));
-    expect_equal("alternation set 1 P_C(1,1)", 2, model.pointer_at(
-                 central_pointer_address(1, 1, 1)));
+    expect_equal("alternation set 1 P_C(0,0)", 1, model.pointer_at(central_pointer_address(1, 0, 0)
+                 ));
+    expect_equal("alternation set 1 P_C(1,1)", 2, model.pointer_at(central_pointer_address(1, 1, 1)
+                 ));
     expect_equal("alternation set 0 P_L(0,0) before matching 2 moves", 1, model.pointer_at(
                  matcher_pointer_address(0, 0, PointerKindLink, 0)));
 
@@ -265,24 +265,24 @@ module tb_model_examples;
                  matcher_pointer_address(0, 1, PointerKindLink, 1)));
     expect_equal("alternation set 0 P_V(1,0)", 2, model.pointer_at(
                  matcher_pointer_address(0, 1, PointerKindQueue, 0)));
-    expect_equal("alternation set 0 P_C(1,0)", 2, model.pointer_at(
-                 central_pointer_address(0, 1, 0)));
-    expect_equal("alternation set 0 P_C(2,1)", 1, model.pointer_at(
-                 central_pointer_address(0, 2, 1)));
+    expect_equal("alternation set 0 P_C(1,0)", 2, model.pointer_at(central_pointer_address(0, 1, 0)
+                 ));
+    expect_equal("alternation set 0 P_C(2,1)", 1, model.pointer_at(central_pointer_address(0, 2, 1)
+                 ));
 
     // neither matching moved the other set
     expect_equal("alternation set 1 P_L(0,2)", 0, model.pointer_at(
                  matcher_pointer_address(1, 0, PointerKindLink, 2)));
     expect_equal("alternation set 1 P_L(1,1) after matching 2", 2, model.pointer_at(
                  matcher_pointer_address(1, 1, PointerKindLink, 1)));
-    expect_equal("alternation set 1 P_C(1,0)", 0, model.pointer_at(
-                 central_pointer_address(1, 1, 0)));
+    expect_equal("alternation set 1 P_C(1,0)", 0, model.pointer_at(central_pointer_address(1, 1, 0)
+                 ));
     expect_equal("alternation set 0 P_L(0,0)", 1, model.pointer_at(
                  matcher_pointer_address(0, 0, PointerKindLink, 0)));
-    expect_equal("alternation set 0 P_C(0,0)", 0, model.pointer_at(
-                 central_pointer_address(0, 0, 0)));
-    expect_equal("alternation set 0 P_C(1,1)", 0, model.pointer_at(
-                 central_pointer_address(0, 1, 1)));
+    expect_equal("alternation set 0 P_C(0,0)", 0, model.pointer_at(central_pointer_address(0, 0, 0)
+                 ));
+    expect_equal("alternation set 0 P_C(1,1)", 0, model.pointer_at(central_pointer_address(0, 1, 1)
+                 ));
   endtask
 
   initial begin
