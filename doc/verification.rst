@@ -129,8 +129,8 @@ the model reads as no change and no corrupted message. A test that masks a CM,
 resynchronizes credits or corrupts requests or grants keeps the schedule check
 on by connecting them. A fault injected by forcing a message must be seen by
 the checker as the receiving unit sees it, so the checker samples every input
-at the rising edge, as the units do. The top-level harness connects the
-checker as follows::
+at the rising edge, as the units do. Connected to the fabric for these faults,
+the checker reads::
 
   akm_schedule_checker #(.N(N), .M(M), .K(K), .Scheme(scheme_e'(Scheme))) u_schedule_checker (
       .clk(clk),
@@ -150,7 +150,10 @@ checker as follows::
   );
 
 where ``link_request[i][r]`` and ``link_grant[i][r]`` are the ``request`` and
-``grant`` of ``dut.sched_link[i*M + r]``.
+``grant`` of ``dut.sched_link[i*M + r]``, which the shared harness
+(``dv/tb/akm_fabric_harness.sv``) already watches. The harness connects every
+other port, and a test selects the check with its ``ScheduleCheck``
+parameter.
 
 Each mismatch is reported with ``$error`` giving the slot, the IM, the link
 and the expected and seen VOQ, up to ``PrintLimit`` messages, and counted. At
@@ -267,9 +270,9 @@ slot of every effect against the rules above.
        in slot 4 (CM 2, then CM 1), and an unmask in slot 9.
      - Link 1 is matched in phase 1 up to slot 5 and carries its cell in
        data slot 6. From slot 6 it is never matched, its request of slot 5
-       is lost, and it carries nothing in data slots 7 to 12. Link 2 is never
-       masked. Link 1 is matched again in slot 11 and carries a cell in data
-       slot 13.
+       is lost, and it carries nothing in data slots 7 to 12. Links 0 and 2
+       stay matched in slot 6. Link 1 is matched again in slot 11 and
+       carries a cell in data slot 13.
    * - resync
      - CRRD, 1 iteration, IM 0 holds 3 cells for port 1 (VOQ 3). A resync of
        port 1 in slot 1, then a credit, a reply of the old epoch and a reply
@@ -302,10 +305,8 @@ good (beyond a request for an OM index of ``K`` or above), which the fault
 model does not inject.
 
 The check was run on every fault test at ``N = M = K = 4``, seed 1, from a
-copy of ``tb_faults`` with the checker connected as above. These runs were
-made against the fabric before it had two pointer sets, with a copy of the
-model that uses one set for every matching, and must be repeated with the
-fabric and model of two sets.
+copy of ``tb_faults`` with the checker connected as above, against the fabric
+with two pointer sets.
 
 .. list-table::
    :header-rows: 1
@@ -326,22 +327,22 @@ fabric and model of two sets.
      - 1,920
      - 0
    * - ``resync_race``
-     - 5,602
+     - 5,603
      - 0
    * - ``resync_parity``
      - 2,621
      - 0
    * - ``r3_og_frozen``
-     - 3,180
+     - 3,178
      - 0
    * - ``r4_two_cms``
-     - 2,172
+     - 2,152
      - 0
    * - ``r5_sideband``
-     - 1,017
+     - 1,035
      - 0
    * - ``r5_idle``
-     - 1,277
+     - 1,300
      - 0
    * - ``c1_bad_grants``
      - 362
@@ -353,8 +354,11 @@ fabric and model of two sets.
      - 1,332
      - 0
 
-With the grant rule taken out of the model copy, ``grant_last_cell`` gave 2
-mismatches, and with the CM mask taken out, ``mask_in_flight`` gave 5,854.
+The same runs against the fabric before it had two pointer sets, with a copy
+of the model that uses one set, also matched every dispatch. In those runs a
+copy of the model without the grant rule gave 2 mismatches in
+``grant_last_cell``, and one without the CM mask gave 5,854 in
+``mask_in_flight``.
 
 Model-only throughput
 ~~~~~~~~~~~~~~~~~~~~~
@@ -759,20 +763,25 @@ Example passes
 ~~~~~~~~~~~~~~
 
 Each example runs as several passes. A pass disables the scheduler, waits
-for STATUS.DRAINED, writes every pointer of spaces 6 and 7 (the figure's
-values, 0 elsewhere) and reads them back. It then sends one cell to each VOQ
-of the figure and checks through space 5 that exactly these VOQs hold one
-cell. One cell per VOQ is needed because phase 1 runs on pointers one slot
-old. The enable is then written in cycle 2 of slot ``W`` and cleared one slot
-later (two slots later in CRRD-OG), so that exactly one slot sample (two in
-CRRD-OG) sees the scheduler enabled. Phase 1 of the figure's matching runs in
-slot ``W+2``, phase 2 in ``W+3`` and the cells move in ``W+4``.
+for STATUS.DRAINED, writes every pointer of spaces 6 and 7 in both sets alike
+(the figure's values, 0 elsewhere), because the parity of the first matching
+after the enable is not chosen by software, and reads both sets back. It then
+sends the figure's cells and checks through space 5 that exactly these VOQs
+hold them. The enable is then written in cycle 2 of slot ``W`` and cleared one
+slot later (two slots later in CRRD-OG, three with three cells per VOQ), so
+that exactly one slot sample (two, three) sees the scheduler enabled. Phase 1
+of the figure's matching runs in slot ``W+2`` on set ``(W+2) mod 2``, phase 2
+in ``W+3`` and the cells move in ``W+4``. The testbench counts slots from the
+first cycle after reset and checks that the IMs agree before it takes the
+set from the slot number.
 
 From ``W`` until the scheduler has drained again the testbench logs every
 valid request in slot cycle 0, grant in slot cycle 4 and accept in slot cycle
 7 on ``sched_link``, and every read command on ``read_port``. The log must
-equal the expected messages exactly. After the drain every pointer is read
-and compared with the moves that the figure implies and with the model.
+equal the expected messages exactly. After the drain every pointer of the
+matching's set is read and compared with the moves that the figure implies,
+the other set must still hold the preload, and both sets are compared with
+the model.
 The scheduler is then enabled until every cell has left, and every cell must
 reach the egress port of its header with 8 beats, ``tuser`` clear and all 256
 bytes unchanged.
@@ -785,7 +794,8 @@ bytes unchanged.
      - cells
      - preloaded pointers
    * - CRRD, figures 2 to 4
-     - 1, 2 and 4 iterations
+     - 1, 2 and 4 iterations with one cell per VOQ, and 1 iteration with
+       three
      - VOQ(0,0), VOQ(0,3), VOQ(0,4), VOQ(0,6)
      - P_L(0,2) = 3. With 4 iterations P_L(0,0) = 7, P_L(0,1) = 8,
        P_L(0,2) = 1 and P_V(0,0) = 2 instead, so every choice wraps.
@@ -846,6 +856,54 @@ match of VOQ(1,8) that runs beside the open grant must be dropped, so no
 request may appear in slot ``W+4``, and the cell of VOQ(1,6) that lost phase
 2 leaves later under the model's schedule.
 
+With three cells per VOQ the CRRD example runs three matchings. The one in
+``W+3`` reads the other set, which holds the same preload, so it repeats the
+figure (phase 2 in ``W+4``, reads in ``W+5``) and leaves that set with the
+moves of the table above. The one in ``W+4`` is the second matching of the
+figure's set and runs on its moves, as the reference's next slot does: link 0
+takes VOQ(0,3), link 1 VOQ(0,0) and link 2 VOQ(0,4), all granted in ``W+5``
+and read in ``W+6``. The figure's set then holds P_L(0,0) = 4, P_L(0,1) = 1,
+P_L(0,2) = 5, P_V(0,0) = 2, P_V(0,3) = 1, P_V(0,4) = 0, P_C(0,0) = 1,
+P_C(1,0) = 1, P_C(2,0) = 1 and P_C(2,1) = 1.
+
+Set alternation
+~~~~~~~~~~~~~~~
+
+``set_alternation`` runs in the CRRD build. It preloads the two sets
+differently, runs two consecutive matchings with one iteration, and checks
+that each chooses by its own set and that each one's grants move only its own
+set. IMs 0 and 1 hold two cells in VOQ 0 (OM 0) and two in VOQ 1 (OM 1), and
+the enable covers two samples. The test runs twice, with the first matching
+on set 1 and then on set 0: the enable is written in a slot ``W`` for which
+``W+2`` has the parity of the set that holds the first preload. Every pointer
+not listed is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - matching
+     - preload of its set
+     - requests, grants and reads
+     - moves of its set
+   * - first (phase 1 in ``W+2``)
+     - P_L(0,1) = P_L(1,1) = 1, P_C(1,1) = 1
+     - Links 0 and 1 of IMs 0 and 1 request OM 0 and OM 1. LC(0,0) grants
+       IM 0 and LC(1,1) grants IM 1, and the other two requests are lost.
+       In ``W+4`` IM 0 link 0 reads VOQ 0 and IM 1 link 1 reads VOQ 1.
+     - P_L(0,0) = 1, P_V(0,0) = 1, P_L(1,1) = 2, P_V(1,1) = 2,
+       P_C(0,0) = 1, P_C(1,1) = 2
+   * - second (phase 1 in ``W+3``)
+     - P_L(i,0) = P_L(i,2) = 1 and P_V(i,1) = 2 for IMs 0 and 1,
+       P_C(1,0) = 1
+     - Links 1 and 2 of IMs 0 and 1 request OM 0 and OM 1. LC(1,0) grants
+       IM 1 and LC(2,1) grants IM 0. In ``W+5`` IM 0 link 2 reads VOQ 1 and
+       IM 1 link 1 reads VOQ 0.
+     - P_L(0,2) = 2, P_V(0,1) = 0, P_L(1,1) = 1, P_V(1,0) = 2,
+       P_C(1,0) = 2, P_C(2,1) = 1
+
+The expected values were worked out by hand from the matching rules, and
+both sets are also compared with the model.
+
 Pointer access
 ~~~~~~~~~~~~~~
 
@@ -854,26 +912,30 @@ is expected to be refused must end with PSLVERR, and the pointers are read
 back afterwards.
 
 #. With the scheduler running after reset, writes to P_L or P_ML, P_V, P_C
-   and, in CMSD, P_SL are refused and every pointer still reads 0.
+   and, in CMSD, P_SL, one of them in set 1, are refused and every pointer
+   of both sets still reads 0.
 #. One cell for VOQ(0,4) is sent. In cycle 2 of its phase-2 slot the
    scheduler is disabled and P_L(0,0) (P_ML(0,0)) and P_C(0,1) are written
-   before the drain. Both writes are refused, and after the drain the
-   pointers hold the moves of the grant (P_L(0,0) = 5, or P_ML(0,0) = 2 and
-   P_SL(0,1,0) = 2, P_V(0,4) = 1 and P_C(0,1) = 1), as the model does.
-#. Every pointer is written with a legal value and read back.
+   before the drain. Both writes are refused, and after the drain the set of
+   the cell's matching holds the moves of the grant (P_L(0,0) = 5, or
+   P_ML(0,0) = 2 and P_SL(0,1,0) = 2, P_V(0,4) = 1 and P_C(0,1) = 1), the
+   other set is still 0, and both equal the model.
+#. Every pointer of each set is written with a legal value, the two sets
+   with different values, and read back.
 #. Values at the top of each range or with bit 31 set, link and VOQ indices
    out of range, P_SL in CRRD or with ``j`` or ``r`` out of range, kind 3,
-   P_C of OM ``K``, space 7 addresses with bits 7:3 set, and IM or CM
-   index 3 are all refused, a read of kind 3 too, and no pointer changes.
+   P_C of OM ``K``, space 7 addresses with bits 7:3 set, IM or CM index 3,
+   and out-of-range values in set 1 are all refused, a read of kind 3 too,
+   and no pointer of either set changes.
 #. The scheduler is enabled. A slot later STATUS.DRAINED reads 0 and
    writes are refused.
 #. The scheduler is disabled in slot ``s`` with nothing in flight, and a
    write of P_V(1,5) is made in cycle 1 of slots ``s+1``, ``s+2`` and
    ``s+3``. The first two are refused with STATUS.DRAINED at 0, the third is
-   taken with STATUS.DRAINED at 1.
+   taken with STATUS.DRAINED at 1. The probes write set 0.
 #. With the scheduler enabled, 54 cells from all ports run on the written
    pointers and are checked by the model cell by cell. After a final drain
-   every pointer equals the model's.
+   every pointer of both sets equals the model's.
 
 Results
 ~~~~~~~
@@ -896,8 +958,12 @@ Results
    * - ``pointer_access``
      - CRRD and CMSD
      - passed
+   * - ``set_alternation``
+     - CRRD
+     - passed
 
-Each run takes about 10 seconds in the simulator, with seed 1.
+These runs used seed 1 and the fabric with two pointer sets. A run takes
+about 25 seconds in the simulator, most of it to build.
 
 Dispatch matcher testbench
 --------------------------

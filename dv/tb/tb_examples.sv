@@ -282,6 +282,24 @@ module tb_examples
     return int'(fabric.im_slot_number[0]);
   endfunction
 
+  // slot count of the specification, from slot 0 in the first cycle after reset
+  longint first_cycle;
+
+  always @(negedge clk) if (internal_reset) first_cycle = cycle + 1;
+
+  task automatic check_slot_count(string label);
+    int expected_slot;
+    expected_slot = int'((cycle - first_cycle) / SlotCycles);
+    if (expected_slot != current_slot()) begin
+      tb_fail($sformatf(
+              "%s: slot %0d counted from reset, the IMs are in slot %0d",
+              label,
+              expected_slot,
+              current_slot()
+              ));
+    end
+  endtask
+
   task automatic wait_delivered(string label);
     longint start;
     start = cycle;
@@ -328,13 +346,14 @@ module tb_examples
     fabric.u_apb.read(16'(AKM_IND_DATA), data, expect_error);
   endtask
 
-  function automatic int unsigned matcher_address(int im, int kind, int index);
-    return (AKM_SPACE_MATCHER << AKM_IND_SPACE_SHIFT) | (im << AKM_IND_MODULE_SHIFT) |
-        (kind << AKM_IND_KIND_SHIFT) | index;
+  function automatic int unsigned matcher_address(int im, int kind, int index, int set_index = 0);
+    return (AKM_SPACE_MATCHER << AKM_IND_SPACE_SHIFT) | (set_index << AKM_IND_SET_SHIFT) |
+        (im << AKM_IND_POINTER_MODULE_SHIFT) | (kind << AKM_IND_KIND_SHIFT) | index;
   endfunction
 
-  function automatic int unsigned central_address(int cm, int om);
-    return (AKM_SPACE_CENTRAL << AKM_IND_SPACE_SHIFT) | (cm << AKM_IND_MODULE_SHIFT) | om;
+  function automatic int unsigned central_address(int cm, int om, int set_index = 0);
+    return (AKM_SPACE_CENTRAL << AKM_IND_SPACE_SHIFT) | (set_index << AKM_IND_SET_SHIFT) |
+        (cm << AKM_IND_POINTER_MODULE_SHIFT) | om;
   endfunction
 
   function automatic int unsigned occupancy_address(int im, int voq);
@@ -364,37 +383,37 @@ module tb_examples
     if (!drained) tb_fail($sformatf("%s: STATUS.DRAINED not set", label));
   endtask
 
-  // write every pointer and tell the model
-  task automatic write_pointers(pointer_set state);
-    for (int i = 0; i < K; i++) begin
-      for (int r = 0; r < M; r++) begin
-        ind_write(matcher_address(i, PointerKindLink, r), 32'(state.link[i][r]), 0);
-        fabric.g_schedule.u_schedule_checker.preload_matcher(i, PointerKindLink, r,
-                                                             state.link[i][r]);
-      end
-      for (int v = 0; v < Q; v++) begin
-        ind_write(matcher_address(i, PointerKindQueue, v), 32'(state.queue[i][v]), 0);
-        fabric.g_schedule.u_schedule_checker.preload_matcher(i, PointerKindQueue, v,
-                                                             state.queue[i][v]);
-      end
-      if (master_slave()) begin
-        for (int j = 0; j < K; j++) begin
-          for (int r = 0; r < M; r++) begin
-            ind_write(matcher_address(i, PointerKindSlave, j * SlaveStride + r),
-                      32'(state.slave[i][j][r]), 0);
-            fabric.g_schedule.u_schedule_checker.preload_matcher(
-                i,
-                PointerKindSlave,
-                j * SlaveStride + r,
-                                               state.slave[i][j][r]);
+  // write every pointer of one set, or of both alike, and tell the model
+  task automatic write_pointers(pointer_set state, int set_index = EverySet);
+    for (int set = 0; set < PointerSets; set++) begin
+      if (set_index != EverySet && set != set_index) continue;
+      for (int i = 0; i < K; i++) begin
+        for (int r = 0; r < M; r++) begin
+          ind_write(matcher_address(i, PointerKindLink, r, set), 32'(state.link[i][r]), 0);
+          fabric.g_schedule.u_schedule_checker.preload_matcher(i, PointerKindLink, r,
+                                                               state.link[i][r], set);
+        end
+        for (int v = 0; v < Q; v++) begin
+          ind_write(matcher_address(i, PointerKindQueue, v, set), 32'(state.queue[i][v]), 0);
+          fabric.g_schedule.u_schedule_checker.preload_matcher(i, PointerKindQueue, v,
+                                                               state.queue[i][v], set);
+        end
+        if (master_slave()) begin
+          for (int j = 0; j < K; j++) begin
+            for (int r = 0; r < M; r++) begin
+              ind_write(matcher_address(i, PointerKindSlave, j * SlaveStride + r, set),
+                        32'(state.slave[i][j][r]), 0);
+              fabric.g_schedule.u_schedule_checker.preload_matcher(
+                  i, PointerKindSlave, j * SlaveStride + r, state.slave[i][j][r], set);
+            end
           end
         end
       end
-    end
-    for (int r = 0; r < M; r++) begin
-      for (int j = 0; j < K; j++) begin
-        ind_write(central_address(r, j), 32'(state.central[r][j]), 0);
-        fabric.g_schedule.u_schedule_checker.preload_central(r, j, state.central[r][j]);
+      for (int r = 0; r < M; r++) begin
+        for (int j = 0; j < K; j++) begin
+          ind_write(central_address(r, j, set), 32'(state.central[r][j]), 0);
+          fabric.g_schedule.u_schedule_checker.preload_central(r, j, state.central[r][j], set);
+        end
       end
     end
   endtask
@@ -407,30 +426,32 @@ module tb_examples
     end
   endtask
 
-  task automatic check_pointers(pointer_set expected, string label);
+  task automatic check_pointers(pointer_set expected, string label, int set_index);
     int errors_before;
     errors_before = tb_errors;
+    label = $sformatf("%s, set %0d", label, set_index);
     for (int i = 0; i < K; i++) begin
       for (int r = 0; r < M; r++) begin
         check_pointer(label, $sformatf("%s(%0d,%0d)", master_slave() ? "P_ML" : "P_L", i, r),
-                      matcher_address(i, PointerKindLink, r), expected.link[i][r]);
+                      matcher_address(i, PointerKindLink, r, set_index), expected.link[i][r]);
       end
       for (int v = 0; v < Q; v++) begin
-        check_pointer(label, $sformatf("P_V(%0d,%0d)", i, v), matcher_address(i, PointerKindQueue, v
-                      ), expected.queue[i][v]);
+        check_pointer(label, $sformatf("P_V(%0d,%0d)", i, v), matcher_address(
+                      i, PointerKindQueue, v, set_index), expected.queue[i][v]);
       end
       if (master_slave()) begin
         for (int j = 0; j < K; j++) begin
           for (int r = 0; r < M; r++) begin
             check_pointer(label, $sformatf("P_SL(%0d,%0d,%0d)", i, j, r), matcher_address(
-                          i, PointerKindSlave, j * SlaveStride + r), expected.slave[i][j][r]);
+                          i, PointerKindSlave, j * SlaveStride + r, set_index),
+                          expected.slave[i][j][r]);
           end
         end
       end
     end
     for (int r = 0; r < M; r++) begin
       for (int j = 0; j < K; j++) begin
-        check_pointer(label, $sformatf("P_C(%0d,%0d)", r, j), central_address(r, j),
+        check_pointer(label, $sformatf("P_C(%0d,%0d)", r, j), central_address(r, j, set_index),
                       expected.central[r][j]);
       end
     end
@@ -438,25 +459,37 @@ module tb_examples
              tb_errors - errors_before);
   endtask
 
-  function automatic pointer_set model_pointers();
+  task automatic check_both_sets(pointer_set expected, string label);
+    for (int set = 0; set < PointerSets; set++) check_pointers(expected, label, set);
+  endtask
+
+  function automatic pointer_set model_pointers(int set_index);
     pointer_set state;
     state = new();
-    foreach (state.link[i, r])
-    state.link[i][r] = fabric.g_schedule.u_schedule_checker.model.link_pointer[i][r];
-    foreach (state.queue[i, v])
-    state.queue[i][v] = fabric.g_schedule.u_schedule_checker.model.queue_pointer[i][v];
+    foreach (state.link[i, r]) begin
+      state.link[i][r] = fabric.g_schedule.u_schedule_checker.model.link_pointer[set_index][i][r];
+    end
+    foreach (state.queue[i, v]) begin
+      state.queue[i][v] = fabric.g_schedule.u_schedule_checker.model.queue_pointer[set_index][i][v];
+    end
     if (master_slave()) begin
       foreach (state.slave[i, j, r]) begin
-        state.slave[i][j][r] = fabric.g_schedule.u_schedule_checker.model.slave_pointer[i][j][r];
+        state.slave[i][j][r] = fabric.g_schedule.u_schedule_checker.model.slave_pointer[set_index][i][j][r];
       end
     end
     foreach (state.central[r, j]) begin
-      state.central[r][j] = fabric.g_schedule.u_schedule_checker.model.central_pointer[r][j];
+      state.central[r][j] = fabric.g_schedule.u_schedule_checker.model.central_pointer[set_index][r][j];
     end
     return state;
   endfunction
 
-  // the figure's VOQs hold one cell each and every other VOQ is empty
+  task automatic check_against_model(string label);
+    for (int set = 0; set < PointerSets; set++) begin
+      check_pointers(model_pointers(set), {label, ", against the model"}, set);
+    end
+  endtask
+
+  // the figure's VOQs hold their cells and every other VOQ is empty
   task automatic check_occupancy(int expected[K][Q], string label);
     logic [31:0] value;
     for (int i = 0; i < K; i++) begin
@@ -498,31 +531,37 @@ module tb_examples
   endfunction
 
   // one pass: preload, load the figure's cells, enable for the figure's samples, compare, flush
-  task automatic run_example(example_e example, int iterations, bit wrapped, bit late_cell);
+  task automatic run_example(example_e example, int iterations, bit wrapped, bit late_cell,
+                             int cells = 1);
     pointer_set preload;
     pointer_set expected;
-    int         occupancy    [K][Q];
+    pointer_set expected_other;
+    int         occupancy      [K][Q];
     int         samples;
     int         phase2_slot;
+    int         matching_set;
     string      label;
     int         cells_before;
     akm_cell    late;
     longint     slot_start;
     label = $sformatf(
-        "%s, %0d iteration%s%s%s",
+        "%s, %0d iteration%s%s%s%s",
         example_title(
             example
         ),
         iterations,
         iterations > 1 ? "s" : "",
         wrapped ? ", wrapped pointers" : "",
-        late_cell ? ", VOQ(1,8) one slot later" : ""
+        late_cell ? ", VOQ(1,8) one slot later" : "",
+        cells > 1 ? $sformatf(
+            ", %0d cells per VOQ", cells
+        ) : ""
     );
 
     reg_write(AKM_CTRL, ctrl_word(0, iterations));
     wait_drained(label);
 
-    // pointers the figures imply, every other pointer 0
+    // pointers the figures imply, every other pointer 0, in both sets
     preload = new();
     case (example)
       ExampleCrrd: begin
@@ -549,21 +588,23 @@ module tb_examples
       end
     endcase
     write_pointers(preload);
-    check_pointers(preload, {label, ", after the preload"});
+    check_both_sets(preload, {label, ", after the preload"});
 
     // the figure's cells
     foreach (occupancy[i, v]) occupancy[i][v] = 0;
     cells_before = admitted_cells;
     case (example)
       ExampleCrrd: begin
-        send_to_voq(0, 0, 0);
-        send_to_voq(0, 1, 3);
-        send_to_voq(0, 2, 4);
-        send_to_voq(0, 0, 6);
-        occupancy[0][0] = 1;
-        occupancy[0][3] = 1;
-        occupancy[0][4] = 1;
-        occupancy[0][6] = 1;
+        for (int copy = 0; copy < cells; copy++) begin
+          send_to_voq(0, 0, 0);
+          send_to_voq(0, 1, 3);
+          send_to_voq(0, 2, 4);
+          send_to_voq(0, 0, 6);
+        end
+        occupancy[0][0] = cells;
+        occupancy[0][3] = cells;
+        occupancy[0][4] = cells;
+        occupancy[0][6] = cells;
       end
       ExampleCmsd: begin
         send_to_voq(0, 0, 0);
@@ -587,19 +628,20 @@ module tb_examples
       end
     endcase
     wait_admitted(
-        cells_before + (example == ExampleCrrd ? 4 : example == ExampleCmsd ? 3 :
+        cells_before + (example == ExampleCrrd ? 4 * cells : example == ExampleCmsd ? 3 :
                                   late_cell ? 3 : 4),
         label);
     check_occupancy(occupancy, label);
 
     // the enable covers one slot sample, two for the open-grant example whose VOQ(1,8) is taken
-    // from the sample after the figure's phase 1
-    samples = example == ExampleOpenGrant ? 2 : 1;
+    // from the sample after the figure's phase 1, and three for three cells per VOQ
+    samples = example == ExampleOpenGrant ? 2 : cells > 1 ? 3 : 1;
     seen.delete();
     wait_slot_cycle(2);
     slot_origin = current_slot();
-    slot_start  = cycle - 2;
-    recording   = 1;
+    check_slot_count(label);
+    slot_start = cycle - 2;
+    recording  = 1;
     reg_write(AKM_CTRL, ctrl_word(1, iterations));
     if (late_cell) begin
       wait_until(slot_origin + 1, 2, label);
@@ -620,8 +662,9 @@ module tb_examples
     end
 
     // the units see the enable in W+1, so the first sample is taken at its end, phase 1 runs in
-    // W+2, phase 2 in W+3 and the cells move in W+4
-    phase2_slot = slot_origin + 3;
+    // W+2 on set (W+2) mod 2, phase 2 in W+3 and the cells move in W+4
+    phase2_slot  = slot_origin + 3;
+    matching_set = (slot_origin + 2) % PointerSets;
     expected_messages.delete();
     expected = preload.copy();
     case (example)
@@ -672,9 +715,30 @@ module tb_examples
         expected.central[0][1] = 0;
       end
     endcase
+
+    // with three cells per VOQ the other set repeats the figure in W+3, and the figure's set
+    // runs its second matching in W+4 on its own moves, where L(0,1) takes VOQ(0,0)
+    expected_other = preload;
+    if (cells > 1) begin
+      expected_other = expected.copy();
+      expect_dispatch(phase2_slot + 1, 0, 0, 0, 0, 0, 0);
+      expect_dispatch(phase2_slot + 1, 0, 2, 0, 0, 0, 3);
+      expect_dispatch(phase2_slot + 2, 0, 0, 0, 0, 0, 3);
+      expect_dispatch(phase2_slot + 2, 0, 1, 0, 0, 0, 0);
+      expect_dispatch(phase2_slot + 2, 0, 2, 1, 0, 1, 4);
+      expected.link[0][0] = 4;
+      expected.queue[0][3] = 1;
+      expected.link[0][1] = 1;
+      expected.queue[0][0] = 2;
+      expected.link[0][2] = 5;
+      expected.queue[0][4] = 0;
+      expected.central[1][0] = 1;
+      expected.central[2][1] = 1;
+    end
     compare_messages(label, expected_messages);
-    check_pointers(expected, {label, ", after the matching"});
-    check_pointers(model_pointers(), {label, ", against the model"});
+    check_pointers(expected, {label, ", after the matching"}, matching_set);
+    check_pointers(expected_other, {label, ", the other set"}, 1 - matching_set);
+    check_against_model(label);
 
     // the cells the figure leaves behind go out under the normal schedule
     reg_write(AKM_CTRL, ctrl_word(1, iterations));
@@ -687,12 +751,117 @@ module tb_examples
         run_example(example, 1, 0, 0);
         run_example(example, 4, 0, 1);
       end
+      ExampleCrrd: begin
+        run_example(example, 1, 0, 0);
+        run_example(example, 2, 0, 0);
+        run_example(example, 4, 1, 0);
+        run_example(example, 1, 0, 0, 3);
+      end
       default: begin
         run_example(example, 1, 0, 0);
         run_example(example, 2, 0, 0);
         run_example(example, 4, 1, 0);
       end
     endcase
+  endtask
+
+  // two consecutive matchings, one iteration, on sets preloaded differently. IMs 0 and 1 hold
+  // two cells in VOQ 0 (OM 0) and two in VOQ 1 (OM 1). The first set has P_L(i,1) = 1 and
+  // P_C(1,1) = 1, the second P_L(i,0) = P_L(i,2) = 1, P_V(i,1) = 2 and P_C(1,0) = 1.
+  task automatic run_alternation(int first_set);
+    pointer_set first;
+    pointer_set second;
+    int         occupancy    [K][Q];
+    int         cells_before;
+    int         phase2_slot;
+    string      label;
+    label = $sformatf("set alternation, first matching on set %0d", first_set);
+
+    reg_write(AKM_CTRL, ctrl_word(0, 1));
+    wait_drained(label);
+    first  = new();
+    second = new();
+    for (int i = 0; i < 2; i++) begin
+      first.link[i][1]   = 1;
+      second.link[i][0]  = 1;
+      second.link[i][2]  = 1;
+      second.queue[i][1] = 2;
+    end
+    first.central[1][1]  = 1;
+    second.central[1][0] = 1;
+    write_pointers(first, first_set);
+    write_pointers(second, 1 - first_set);
+    check_pointers(first, {label, ", after the preload"}, first_set);
+    check_pointers(second, {label, ", after the preload"}, 1 - first_set);
+
+    foreach (occupancy[i, v]) occupancy[i][v] = 0;
+    cells_before = admitted_cells;
+    for (int i = 0; i < 2; i++) begin
+      send_to_voq(i, 0, 0);
+      send_to_voq(i, 1, 0);
+      send_to_voq(i, 2, 1);
+      send_to_voq(i, 0, 1);
+      occupancy[i][0] = 2;
+      occupancy[i][1] = 2;
+    end
+    wait_admitted(cells_before + 8, label);
+    check_occupancy(occupancy, label);
+
+    // enable in a slot W whose W+2 has the parity of the first set, for two samples
+    seen.delete();
+    wait_slot_cycle(2);
+    if ((current_slot() + 2) % PointerSets != first_set) wait_slot_cycle(2);
+    slot_origin = current_slot();
+    check_slot_count(label);
+    recording = 1;
+    reg_write(AKM_CTRL, ctrl_word(1, 1));
+    wait_until(slot_origin + 2, 2, label);
+    reg_write(AKM_CTRL, ctrl_word(0, 1));
+    wait_drained(label);
+    wait_cycles(2 * SlotCycles);
+    recording   = 0;
+
+    // first matching: L0 and L2 grant VOQ 0 and L1 VOQ 1, VOQ 0 accepts L0. LC(0,0) takes IM 0
+    // from P_C(0,0) = 0, LC(1,1) takes IM 1 from P_C(1,1) = 1.
+    phase2_slot = slot_origin + 3;
+    expected_messages.delete();
+    expect_dispatch(phase2_slot, 0, 0, 0, 0, 0, 0);
+    expected_messages.push_back(request_text(phase2_slot, 0, 1, 1));
+    expected_messages.push_back(request_text(phase2_slot, 1, 0, 0));
+    expect_dispatch(phase2_slot, 1, 1, 1, 0, 1, 1);
+
+    // second matching: L0 and L2 grant VOQ 1 and L1 VOQ 0, VOQ 1 accepts L2. LC(1,0) takes
+    // IM 1 from P_C(1,0) = 1, LC(2,1) takes IM 0 from P_C(2,1) = 0.
+    expected_messages.push_back(request_text(phase2_slot + 1, 0, 1, 0));
+    expect_dispatch(phase2_slot + 1, 0, 2, 1, 0, 1, 1);
+    expect_dispatch(phase2_slot + 1, 1, 1, 0, 0, 0, 0);
+    expected_messages.push_back(request_text(phase2_slot + 1, 1, 2, 1));
+    compare_messages(label, expected_messages);
+
+    // each matching moved its own set only
+    first.link[0][0] = 1;
+    first.queue[0][0] = 1;
+    first.link[1][1] = 2;
+    first.queue[1][1] = 2;
+    first.central[0][0] = 1;
+    first.central[1][1] = 2;
+    second.link[0][2] = 2;
+    second.queue[0][1] = 0;
+    second.link[1][1] = 1;
+    second.queue[1][0] = 2;
+    second.central[1][0] = 2;
+    second.central[2][1] = 1;
+    check_pointers(first, {label, ", after the matchings"}, first_set);
+    check_pointers(second, {label, ", after the matchings"}, 1 - first_set);
+    check_against_model(label);
+
+    reg_write(AKM_CTRL, ctrl_word(1, 1));
+    wait_delivered(label);
+  endtask
+
+  task automatic test_set_alternation();
+    run_alternation(1);
+    run_alternation(0);
   endtask
 
   // pointer access
@@ -713,8 +882,11 @@ module tb_examples
 
   task automatic test_pointer_access();
     pointer_set        state;
+    pointer_set        other;
+    pointer_set        untouched;
     pointer_set        expected;
     logic       [31:0] value;
+    int                request_set;
     bit                drained;
     bit                seen_request;
     int                disable_slot;
@@ -731,8 +903,10 @@ module tb_examples
       early_write(matcher_address(0, PointerKindSlave, 1 * SlaveStride + 2), 1,
                   "P_SL(0,1,2) while running");
     end
-    expected = new();
-    check_pointers(expected, "after writes while running");
+    early_write(matcher_address(2, PointerKindQueue, 1, 1), 1, "P_V(2,1) of set 1 while running");
+    expected  = new();
+    untouched = new();
+    check_both_sets(expected, "after writes while running");
 
     // disable in the phase-2 slot of one cell, then write before the drain
     send_to_voq(0, 0, 4);
@@ -743,6 +917,7 @@ module tb_examples
           fabric.link_request[0][0].valid;
     end
     if (!seen_request) tb_fail("no request on link 0 of IM 0 for the VOQ(0,4) cell");
+    request_set = (current_slot() - 1) % PointerSets;
     wait_slot_cycle(2);
     disable_slot = current_slot();
     reg_write(AKM_CTRL, ctrl_word(0, 4));
@@ -763,10 +938,11 @@ module tb_examples
     end
     expected.queue[0][4] = 1;
     expected.central[0][om_value] = 1;
-    check_pointers(expected, "after the drain");
-    check_pointers(model_pointers(), "after the drain, against the model");
+    check_pointers(expected, "after the drain", request_set);
+    check_pointers(untouched, "after the drain", 1 - request_set);
+    check_against_model("after the drain");
 
-    // every pointer written while drained and read back
+    // every pointer of each set written while drained, the sets differently, and read back
     state = new();
     foreach (state.link[i, r]) state.link[i][r] = (i * 5 + r * 2 + 1) % link_range();
     foreach (state.queue[i, v]) state.queue[i][v] = (i + v * 2 + 2) % M;
@@ -774,8 +950,17 @@ module tb_examples
       foreach (state.slave[i, j, r]) state.slave[i][j][r] = (i + j + r * 2 + 1) % N;
     end
     foreach (state.central[r, j]) state.central[r][j] = (r * 2 + j + 1) % K;
-    write_pointers(state);
-    check_pointers(state, "after writes while drained");
+    other = new();
+    foreach (other.link[i, r]) other.link[i][r] = (i * 3 + r + 2) % link_range();
+    foreach (other.queue[i, v]) other.queue[i][v] = (i * 2 + v + 1) % M;
+    if (master_slave()) begin
+      foreach (other.slave[i, j, r]) other.slave[i][j][r] = (i * 2 + j + r + 2) % N;
+    end
+    foreach (other.central[r, j]) other.central[r][j] = (r + j * 2 + 2) % K;
+    write_pointers(state, 0);
+    write_pointers(other, 1);
+    check_pointers(state, "after writes while drained", 0);
+    check_pointers(other, "after writes while drained", 1);
 
     // values out of range, illegal indices and unowned addresses
     ind_write(matcher_address(0, PointerKindLink, 0), 32'(link_range()), 1);
@@ -799,8 +984,11 @@ module tb_examples
     ind_write(central_address(0, 0) | 32'h8, 0, 1);
     ind_write(matcher_address(K, PointerKindLink, 0), 0, 1);
     ind_write(central_address(M, 0), 0, 1);
+    ind_write(matcher_address(1, PointerKindLink, 0, 1), 32'(link_range()), 1);
+    ind_write(central_address(2, 0, 1), 32'(K), 1);
     ind_read(matcher_address(0, 3, 0), value, 1);
-    check_pointers(state, "after refused writes");
+    check_pointers(state, "after refused writes", 0);
+    check_pointers(other, "after refused writes", 1);
 
     // enabled again: refused once the next slot has begun
     reg_write(AKM_CTRL, ctrl_word(1, 4));
@@ -835,8 +1023,9 @@ module tb_examples
     fabric.u_apb.read(16'(AKM_IND_DATA), value);
     if (value !== 32'd2) tb_fail($sformatf("P_V(1,5) reads %0d after the drain probes", value));
     state.queue[1][5] = 2;
-    fabric.g_schedule.u_schedule_checker.preload_matcher(1, PointerKindQueue, 5, 2);
-    check_pointers(state, "after the drain probes");
+    fabric.g_schedule.u_schedule_checker.preload_matcher(1, PointerKindQueue, 5, 2, 0);
+    check_pointers(state, "after the drain probes", 0);
+    check_pointers(other, "after the drain probes", 1);
 
     // traffic on the written pointers, matched cell by cell against the model
     reg_write(AKM_CTRL, ctrl_word(1, 4));
@@ -850,7 +1039,7 @@ module tb_examples
     wait_delivered("traffic on the written pointers");
     reg_write(AKM_CTRL, ctrl_word(0, 4));
     wait_drained("final drain");
-    check_pointers(model_pointers(), "after the traffic, against the model");
+    check_against_model("after the traffic");
   endtask
 
   string  test_name;
@@ -881,6 +1070,10 @@ module tb_examples
         else test_example(ExampleOpenGrant);
       end
       "pointer_access": test_pointer_access();
+      "set_alternation": begin
+        if (Scheme != AKM_SCHEME_CRRD) tb_fail("set_alternation needs Scheme=0");
+        else test_set_alternation();
+      end
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     if (fabric.schedule_matched_cells == 0) tb_fail("no dispatch compared with the model");
