@@ -13,22 +13,28 @@ to the RTL. One model class covers CRRD, CMSD and CRRD-OG at any
 ``N``, ``M`` and ``K`` up to 8.
 
 For every IM the model keeps the occupancy, in-flight and credit count of each
-VOQ, the slot sample, and the requests of the matching in phase 2. At the end
-of cycle 7 of every slot it does the following, in this order:
+VOQ, the slot sample, and the requests of the matching in phase 2. Every
+arbiter pointer exists in two sets, as in the fabric. Matching ``s`` (phase 1
+in slot ``s``, phase 2 in slot ``s+1``) reads and moves set ``s mod 2`` only,
+so the CMs in slot ``s`` read and move P_C of set ``(s+1) mod 2``. Both sets
+are 0 after reset, and the model counts slots from 0 at the first cycle after
+reset, as the fabric does. At the end of cycle 7 of every slot it does the
+following, in this order:
 
 #. Phase 1 of the ending slot on the sample taken at the start of the slot and
-   on the pointers as they were before this edge, with the configured 1 to 4
-   iterations (CRRD link and VOQ arbiters, or CMSD master, slave and VOQ
-   arbiters).
+   on the pointers of set ``s mod 2`` as they were before this edge, with the
+   configured 1 to 4 iterations (CRRD link and VOQ arbiters, or CMSD master,
+   slave and VOQ arbiters).
 #. Phase 2 of the previous matching in every CM: one regular grant per output
-   LC(r,j) from P_C(r,j), and in CRRD-OG the open grants of the outputs
-   without a request, in ascending ``j``.
+   LC(r,j) from P_C(r,j) of the other set, and in CRRD-OG the open grants of
+   the outputs without a request, in ascending ``j``.
 #. The IM outcome: lost requests return their credit and in-flight count,
    open grants are taken in ascending ``r`` from the sample plus the lost
    requests, and a phase-1 match of a VOQ that took an open grant is dropped
    when that left it no cell or no credit.
 #. The pointer moves of every regular grant (P_L and P_V, or P_ML, P_SL and
-   P_V, and P_C).
+   P_V, and P_C), in the set of the matching that made it. Open grants move
+   nothing.
 #. The slot sample, after the admissions and credits of the same edge.
 
 The cycle timing of the inputs follows the VOQ manager description.
@@ -42,8 +48,15 @@ The cycle timing of the inputs follows the VOQ manager description.
      - occupancy at the end of ``t``, so an admission in cycle 7 is in the
        sample taken at that edge
    * - credit message in cycle ``t`` (``valid``, not ``reply``, good parity,
-       ``source`` below ``K``)
+       ``source`` below ``K``, the port's current epoch, VOQ not frozen in
+       ``t``)
      - credits at the end of ``t+1``
+   * - reply in cycle ``t`` (``valid``, ``reply``, good parity, the port's
+       current epoch, VOQ frozen in ``t`` and no freeze of the port at the
+       end of ``t``)
+     - credits set to ``8 - count`` (0 for a count of 8 or more) and the
+       VOQ unfrozen at the end of ``t+1``, replacing every other credit
+       change of that edge
    * - scheduler enable
      - the value in cycle 7 applies to the sample taken at the end of that
        cycle
@@ -51,12 +64,30 @@ The cycle timing of the inputs follows the VOQ manager description.
      - the value in cycle 0 applies to the phase 1 of that slot
    * - dispatch of a cell
      - occupancy and in flight fall at the end of cycle 0 of the data slot
+   * - mask change (``mask_update``, ``mask_value``) in slot ``t``
+     - from slot ``t+2`` phase 1 leaves out the masked links, and a masked
+       CM captures no request, so it gives no regular or open grant and moves
+       no pointer. The later of two changes in one slot is used.
+   * - resync change (``resync_update``, scope and index) in slot ``t``
+     - at the end of slot ``t+1`` the VOQ of every covered port is frozen in
+       every IM and the port's epoch advances once per change. A VOQ frozen in
+       cycle 7 or at the edge is not in the sample, and one frozen in cycle 0
+       of a phase-2 slot takes no open grant.
+   * - request on LI(i,r) in cycle 0 with bad parity, or valid with an OM
+       index of ``K`` or above
+     - CM(r) does not capture it, so the request is lost
+   * - grant on LI(i,r) in cycle 4 with bad parity
+     - IM ``i`` takes it as no grant. A regular grant still moves P_C(r,j),
+       and the IM pointers do not move.
 
-The model does not model CM masking, link enables, the resync freeze and
-epochs, the starvation watchdog, or any corrupted request, grant or accept.
-It takes admissions as observed, so it does not model the ingress checks, the
-VOQ limit or the buffer. A test with any of these must leave the schedule
-check disabled.
+The freeze, the epochs and the replies follow the credit resynchronization of
+the VOQ manager description. The model takes a timeout restart as the new
+resync change that the fault manager broadcasts, so it keeps no timeout count
+of its own. It does not model the starvation watchdog or the error log, which
+change no dispatch, and an accept with bad parity changes no dispatch either,
+because the IM sends the cell and the CM switches by its own grants. The model
+takes admissions as observed, so it does not model the ingress checks, the
+VOQ limit or the buffer.
 
 Schedule checker
 ~~~~~~~~~~~~~~~~
@@ -86,6 +117,43 @@ also an error.
      - credit bus of egress port ``p``
    * - ``read_request[i][r]``, ``read_queue[i][r]``
      - ``read_port[r]`` of IM ``i``
+   * - ``control``
+     - the control broadcast (``control.ctrl`` of the fabric), for the mask
+       and resync changes
+   * - ``request_message[i][r]``, ``grant_message[i][r]``
+     - ``request`` and ``grant`` of ``sched_link[i*M + r]``, as the CM and
+       the IM receive them
+
+``control``, ``request_message`` and ``grant_message`` default to zero, which
+the model reads as no change and no corrupted message. A test that masks a CM,
+resynchronizes credits or corrupts requests or grants keeps the schedule check
+on by connecting them. A fault injected by forcing a message must be seen by
+the checker as the receiving unit sees it, so the checker samples every input
+at the rising edge, as the units do. Connected to the fabric for these faults,
+the checker reads::
+
+  akm_schedule_checker #(.N(N), .M(M), .K(K), .Scheme(scheme_e'(Scheme))) u_schedule_checker (
+      .clk(clk),
+      .rst(internal_reset),
+      .check_enable(1'b1),
+      .sched_enable(dut.control.ctrl.sched_enable),
+      .iterations_minus_one(dut.control.ctrl.iterations_minus_one),
+      .slot_cycle(im_slot_cycle[0]),
+      .admit_valid(admit_valid),
+      .admit_voq(admit_voq),
+      .credit_message(credit_message),
+      .read_request(read_request),
+      .read_queue(read_queue),
+      .control(dut.control.ctrl),
+      .request_message(link_request),
+      .grant_message(link_grant)
+  );
+
+where ``link_request[i][r]`` and ``link_grant[i][r]`` are the ``request`` and
+``grant`` of ``dut.sched_link[i*M + r]``, which the shared harness
+(``dv/tb/akm_fabric_harness.sv``) already watches. The harness connects every
+other port, and a test selects the check with its ``ScheduleCheck``
+parameter.
 
 Each mismatch is reported with ``$error`` giving the slot, the IM, the link
 and the expected and seen VOQ, up to ``PrintLimit`` messages, and counted. At
@@ -94,7 +162,10 @@ slots, matched cells and mismatches, and fails the test on any mismatch, any
 stray read request, or when cells were admitted but no dispatched cell was
 compared. Directed tests preload the model with ``preload_matcher`` and
 ``preload_central``, which take the same IM or CM, kind and index as the
-indirect pointer registers.
+indirect pointer registers and write both sets unless a set is named, or with
+``preload_address``, which takes the indirect address itself (``address[11]``
+selects the set). ``model.pointer_at`` returns the model's pointer at an
+indirect address, for comparing a read-back.
 
 Worked examples
 ~~~~~~~~~~~~~~~
@@ -103,7 +174,10 @@ Worked examples
 ``N = M = K = 3`` on the model alone, for all schemes and with 1, 2 and 4
 iterations. The expected matches are typed from the figures. The pointer
 states are the ones that the figures imply, with each arbiter pointing at the
-element it chooses. Every pointer not listed is 0.
+element it chooses. Both sets are preloaded alike and every pointer not listed
+is 0. The cells arrive in slot 0, so the figure's matching is matching 1,
+which reads and moves set 1, and the after-state is read from set 1. Set 0
+must still hold the preload.
 
 .. list-table::
    :header-rows: 1
@@ -113,7 +187,7 @@ element it chooses. Every pointer not listed is 0.
      - preloaded pointers
      - expected links 0, 1, 2
    * - CRRD, figures 2 to 4
-     - one each in VOQ(0,0), VOQ(0,3), VOQ(0,4), VOQ(0,6)
+     - one or three each in VOQ(0,0), VOQ(0,3), VOQ(0,4), VOQ(0,6)
      - P_L(0,2) = 3
      - VOQ 0, VOQ 4 (second iteration, idle with 1 iteration), VOQ 3
    * - CMSD, figures 5 to 7
@@ -128,14 +202,163 @@ element it chooses. Every pointer not listed is 0.
        on link 0
 
 The CRRD and CMSD examples check the phase-1 matches, the dispatch two slots
-later and the pointer moves. With one cell per VOQ no CM conflict arises, so
-the dispatch equals the phase-1 matches. The CRRD-OG example also checks that
-P_C(0,0) and P_C(0,1) move by one while P_C(0,2) and the pointers of IM 1
-stay, that the concurrent phase-1 match of VOQ(1,8) is dropped and leaves its
-link idle, and that the losing cell of VOQ(1,6) is dispatched two slots
-later. Run with::
+later and the pointer moves. Only IM 0 holds cells, so no CM conflict arises
+and the dispatch equals the phase-1 matches. The CRRD-OG example also checks
+that P_C(0,0) and P_C(0,1) move by one while P_C(0,2) and the pointers of
+IM 1 stay, that the concurrent phase-1 match of VOQ(1,8) is dropped and
+leaves its link idle, and that the losing cell of VOQ(1,6) is dispatched two
+slots later.
+
+With two sets the CRRD example no longer needs one cell per VOQ. With three
+cells per VOQ (1 and 4 iterations), matching 1 on set 1 and matching 2 on set
+0 both reproduce the figure, because both sets hold the figure's state.
+Matching 3 is the second matching of set 1 and runs on the moves of
+matching 1: with one iteration L(0,0), L(0,1) and L(0,2) take VOQ(0,3),
+VOQ(0,0) and VOQ(0,4), so L(0,1) is matched in the next slot of its set as
+the reference states, and with four iterations they take VOQ(0,3),
+VOQ(0,6) and VOQ(0,4).
+
+``set_alternation`` preloads the two sets differently and checks that two
+consecutive matchings each choose by their own set and that each one's
+grants move only its own set. It runs CRRD with one iteration. IMs 0 and 1
+hold two cells each in VOQ 0 (OM 0) and VOQ 1 (OM 1), and the scheduler is
+enabled for the samples of matchings 1 and 2 only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - preload (IMs 0 and 1, all others 0)
+     - phase 1 of IMs 0 and 1, links 0, 1, 2
+     - phase 2
+     - moves
+   * - 1 (matching 1)
+     - P_L(i,1) = 1, P_C(1,1) = 1
+     - VOQ 0, VOQ 1, idle
+     - LC(0,0) grants IM 0, LC(1,1) grants IM 1
+     - P_L(0,0) = 1, P_V(0,0) = 1, P_L(1,1) = 2, P_V(1,1) = 2,
+       P_C(0,0) = 1, P_C(1,1) = 2
+   * - 0 (matching 2)
+     - P_L(i,0) = P_L(i,2) = 1, P_V(i,1) = 2, P_C(1,0) = 1
+     - idle, VOQ 0, VOQ 1
+     - LC(1,0) grants IM 1, LC(2,1) grants IM 0
+     - P_L(0,2) = 2, P_V(0,1) = 0, P_L(1,1) = 1, P_V(1,0) = 2,
+       P_C(1,0) = 2, P_C(2,1) = 1
+
+Every pointer not listed keeps its preload in its own set. The expected
+values were worked out by hand from the matching rules. Run with::
 
   tools/simulate --filelist dv/model/model.f --top tb_model_examples --seed 1
+
+which is the row ``model_examples`` of the test table.
+
+Masks and resynchronizations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_model_faults`` (row ``model_faults``) drives the model alone at
+``N = M = K = 3`` through the mask, resync and credit inputs and checks the
+slot of every effect against the rules above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - checked
+   * - mask
+     - CRRD, 4 iterations, IM 0 holds 8 cells in every VOQ. Two mask changes
+       in slot 4 (CM 2, then CM 1), and an unmask in slot 9.
+     - Link 1 is matched in phase 1 up to slot 5 and carries its cell in
+       data slot 6. From slot 6 it is never matched, its request of slot 5
+       is lost, and it carries nothing in data slots 7 to 12. Links 0 and 2
+       stay matched in slot 6. Link 1 is matched again in slot 11 and
+       carries a cell in data slot 13.
+   * - resync
+     - CRRD, 1 iteration, IM 0 holds 3 cells for port 1 (VOQ 3). A resync of
+       port 1 in slot 1, then a credit, a reply of the old epoch and a reply
+       of the new epoch in cycle 6 of slot 6. A resync of every port in slot
+       9, and a reply to IM 1 in cycle 7 of slot 10.
+     - VOQ 3 of every IM is frozen and out of the sample from the end of
+       slot 2, the epoch is 1, the match of slot 2 is still dispatched, and
+       nothing is matched while frozen. The credit and the old reply are
+       ignored. The reply sets the credits to 6 and unfreezes VOQ 3, which
+       joins the sample one slot later. Afterwards a credit of epoch 0 is
+       ignored and one of epoch 1 counts. The reply at the freeze edge
+       changes nothing, and the epoch becomes 2.
+   * - open grant and freeze
+     - CRRD-OG, 1 iteration. IMs 0 and 1 request LC(0,0), and IM 1 holds a
+       cell for port 3. Run with and without a resync of port 3 in slot 0.
+     - IM 1 loses and gets an open grant for OM 1. Without the resync it
+       sends the cell of port 3, and with it the link stays idle.
+
+Schedule check in the fault tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every fault that the fault tests inject either changes the schedule through
+an input that the checker observes (a mask or resync broadcast, a credit
+message or reply, a request or grant with bad parity) or does not change it
+(a corrupted accept, notice, link cell or SRAM word). So every fault test can
+keep the schedule check on once its testbench connects the checker as shown
+above. Until then ``tb_faults`` runs without it. The model does not cover a
+request or grant whose bits other than parity are corrupted with parity kept
+good (beyond a request for an OM index of ``K`` or above), which the fault
+model does not inject.
+
+The check was run on every fault test at ``N = M = K = 4``, seed 1, from a
+copy of ``tb_faults`` with the checker connected as above, against the fabric
+with two pointer sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cells compared
+     - mismatches
+   * - ``grant_last_cell``
+     - 1
+     - 0
+   * - ``mask_in_flight``
+     - 5,277
+     - 0
+   * - ``mask_target``
+     - 6,145
+     - 0 (the test fails its throughput target, a known issue)
+   * - ``og_emptied``
+     - 1,920
+     - 0
+   * - ``resync_race``
+     - 5,603
+     - 0
+   * - ``resync_parity``
+     - 2,621
+     - 0
+   * - ``r3_og_frozen``
+     - 3,178
+     - 0
+   * - ``r4_two_cms``
+     - 2,152
+     - 0
+   * - ``r5_sideband``
+     - 1,035
+     - 0
+   * - ``r5_idle``
+     - 1,300
+     - 0
+   * - ``c1_bad_grants``
+     - 362
+     - 0
+   * - ``c2_unexpected``
+     - 21
+     - 0
+   * - ``sram_sbe``
+     - 1,332
+     - 0
+
+The same runs against the fabric before it had two pointer sets, with a copy
+of the model that uses one set, also matched every dispatch. In those runs a
+copy of the model without the grant rule gave 2 mismatches in
+``grant_last_cell``, and one without the CM mask gave 5,854 in
+``mask_in_flight``.
 
 Model-only throughput
 ~~~~~~~~~~~~~~~~~~~~~
@@ -143,68 +366,76 @@ Model-only throughput
 ``tb_model_only`` drives the model at ``N = M = K = 8`` with uniform
 Bernoulli traffic and 4 iterations. Every ingress port offers a cell per
 slot with the given probability to a uniformly chosen egress port. An IM
-refuses a cell when it already holds 512 cells or the VOQ holds 128 (the
-reset ``VOQ_LIMIT``), and it counts a cell until it is dispatched. The output
-modules are modelled by their timing alone: beat 0 of a cell dispatched on
-link ``r`` is written in the OM ``ImToOmLatency`` cycles after its IM read,
-the egress reader of OP(j,h) starts one cell per slot in slot cycle ``h`` and
-no earlier than 2 cycles after that write, and the credit message is on the
-bus 12 cycles after the egress read of beat 0 (the freed pulse 10 cycles
-after the read, and the earliest message 2 cycles after the pulse). Delivered throughput is the number of
-cells started by egress readers in the measured slots divided by
-``64`` times the number of measured slots.
+holds ``+im_cells`` cells (``ImCellCapacity`` of the package unless given)
+and refuses a cell by the admission rules of the interface description: when
+the fuller lane has no free row, or when the VOQ holds 128 cells (the reset
+``VOQ_LIMIT``) or at least as many cells as the fuller lane has free rows.
+The lanes are taken as evenly filled, and a cell is counted from its
+admission until it is dispatched. A refused cell is lost to the offered load,
+where the fabric would hold it in staging or count it as a VOQ limit drop.
+The output modules are modelled by their timing alone: beat 0 of a cell
+dispatched on link ``r`` is written in the OM ``ImToOmLatency`` cycles after
+its IM read, the egress reader of OP(j,h) starts one cell per slot in slot
+cycle ``h`` and no earlier than 2 cycles after that write, and the credit
+message is on the bus 12 cycles after the egress read of beat 0 (the freed
+pulse 10 cycles after the read, and the earliest message 2 cycles after the
+pulse). Delivered throughput is the number of cells started by egress
+readers in the measured slots divided by ``64`` times the number of measured
+slots. A run fails below 94%.
 
-.. list-table:: 95% load, 2,000 warm-up and 20,000 measured slots, seed 1
+.. list-table:: 95% load, 2,000 warm-up and 20,000 measured slots, 2,048 cells per IM, seed 1
    :header-rows: 1
 
    * - build
      - delivered
      - refused cells
      - lost requests per regular grant
+     - peak IM cells
      - target
    * - CRRD
-     - 71.83%
-     - 296,793 of 1,216,397
-     - 0.39
-     - 94%, not met
+     - 94.60%
+     - 57 of 1,216,397
+     - 0.063
+     - 1,877
+     - 94%, met
    * - CMSD
-     - 76.96%
-     - 231,266 of 1,216,397
-     - 0.30
-     - 94%, not met
-   * - CRRD-OG
-     - 95.03%
+     - 94.88%
      - 0
-     - 0.52
+     - 0.056
+     - 856
+     - 94%, met
+   * - CRRD-OG
+     - 95.04%
+     - 0
+     - 0.47 (96% of them taken by open grants)
+     - 238
      - 94%, met
 
-Each figure was measured with::
+The rows ``model_throughput_crrd``, ``model_throughput_cmsd`` and
+``model_throughput_crrd_og`` of the test table (group ``model``) run these
+figures, each for example with::
 
-  tools/simulate --filelist dv/model/model.f --top tb_model_only --seed 1 --plusarg scheme=crrd
+  tools/simulate --filelist dv/model/model.f --top tb_model_only --seed 1 --plusarg scheme=crrd --plusarg im_cells=2048
 
 with ``scheme`` set to ``crrd``, ``cmsd`` or ``crrdog``. A run takes about
-2 seconds. The ``load``, ``iterations``, ``warmup``, ``slots`` and
+3 seconds. The ``load``, ``iterations``, ``warmup``, ``slots`` and
 ``traffic_seed`` plusargs change the traffic, and ``ports``, ``links`` and
-``modules`` set ``N``, ``M`` and ``K``. At the layout size
-(``N = M = K = 4``, same load and slots) the three builds deliver 76.71%
-(CRRD), 71.40% (CMSD) and 95.07% (CRRD-OG).
+``modules`` set ``N``, ``M`` and ``K``.
 
-At 80% and 90% load the same runs deliver 71.82% and 71.85% (CRRD) and
-73.55% and 76.56% (CMSD), so both builds saturate below the offered load and
-the IM buffers fill. Conflicts in the CMs are the limit. Phase 1 of matching
-``s+1`` runs on pointers that do not include the grants of matching ``s``, so
-consecutive matchings repeat the same choices, and the desynchronization of
-the pointers that section 3 of the reference relies on is lost for every
-other matching. Runs of modified copies of the model, kept outside the
-repository, with the same traffic and slots support this. With 64 credits
-per pair CRRD still delivered 72.19%. With phase 1 seeing the pointer moves
-of the previous matching, which the slot pipeline cannot do, CRRD delivered
-87.40% and CMSD 94.82%. A separate, simplified implementation of the two
-schemes (no credits, arrivals counted at the slot start, 500 warm-up and
-3,000 measured slots), also kept outside the repository, gave 72.21% for CRRD
-and 76.47% for CMSD with the lag and 87.76% for CRRD without it. In CRRD-OG
-every lost request received an open grant, 96% of them were taken, and the
-open grants fill the outputs that the conflicts leave free.
+CRRD has the least margin. With traffic seeds 2, 3 and 4 it delivers 94.51%,
+94.55% and 94.57%. Its queues must grow deep before the pointers
+desynchronize: with 1,000,000 cells per IM it delivers the same 94.60% as with
+2,048 (its peak is 1,877 cells), and with 512 cells per IM it delivers 91.67%,
+below the target. With 512 cells and a plain refusal when the IM holds 512
+cells (no VOQ blocking by the free rows), it delivers 87.20%. At the layout
+size (``N = M = K = 4``, 2,048 cells per IM) the three builds deliver 94.83%
+(CRRD), 95.00% (CMSD) and 95.07% (CRRD-OG).
+
+A copy of the model with a single pointer set, kept outside the repository,
+delivers 74.51% (CRRD) and 77.34% (CMSD) with the same traffic and 2,048
+cells per IM. Phase 1 of matching ``s+1`` then runs on pointers that do not
+include the grants of matching ``s`` and repeats its choices, so the
+desynchronization that section 3 of the reference relies on is lost.
 
 Top-level testbench
 -------------------
@@ -532,20 +763,25 @@ Example passes
 ~~~~~~~~~~~~~~
 
 Each example runs as several passes. A pass disables the scheduler, waits
-for STATUS.DRAINED, writes every pointer of spaces 6 and 7 (the figure's
-values, 0 elsewhere) and reads them back. It then sends one cell to each VOQ
-of the figure and checks through space 5 that exactly these VOQs hold one
-cell. One cell per VOQ is needed because phase 1 runs on pointers one slot
-old. The enable is then written in cycle 2 of slot ``W`` and cleared one slot
-later (two slots later in CRRD-OG), so that exactly one slot sample (two in
-CRRD-OG) sees the scheduler enabled. Phase 1 of the figure's matching runs in
-slot ``W+2``, phase 2 in ``W+3`` and the cells move in ``W+4``.
+for STATUS.DRAINED, writes every pointer of spaces 6 and 7 in both sets alike
+(the figure's values, 0 elsewhere), because the parity of the first matching
+after the enable is not chosen by software, and reads both sets back. It then
+sends the figure's cells and checks through space 5 that exactly these VOQs
+hold them. The enable is then written in cycle 2 of slot ``W`` and cleared one
+slot later (two slots later in CRRD-OG, three with three cells per VOQ), so
+that exactly one slot sample (two, three) sees the scheduler enabled. Phase 1
+of the figure's matching runs in slot ``W+2`` on set ``(W+2) mod 2``, phase 2
+in ``W+3`` and the cells move in ``W+4``. The testbench counts slots from the
+first cycle after reset and checks that the IMs agree before it takes the
+set from the slot number.
 
 From ``W`` until the scheduler has drained again the testbench logs every
 valid request in slot cycle 0, grant in slot cycle 4 and accept in slot cycle
 7 on ``sched_link``, and every read command on ``read_port``. The log must
-equal the expected messages exactly. After the drain every pointer is read
-and compared with the moves that the figure implies and with the model.
+equal the expected messages exactly. After the drain every pointer of the
+matching's set is read and compared with the moves that the figure implies,
+the other set must still hold the preload, and both sets are compared with
+the model.
 The scheduler is then enabled until every cell has left, and every cell must
 reach the egress port of its header with 8 beats, ``tuser`` clear and all 256
 bytes unchanged.
@@ -558,7 +794,8 @@ bytes unchanged.
      - cells
      - preloaded pointers
    * - CRRD, figures 2 to 4
-     - 1, 2 and 4 iterations
+     - 1, 2 and 4 iterations with one cell per VOQ, and 1 iteration with
+       three
      - VOQ(0,0), VOQ(0,3), VOQ(0,4), VOQ(0,6)
      - P_L(0,2) = 3. With 4 iterations P_L(0,0) = 7, P_L(0,1) = 8,
        P_L(0,2) = 1 and P_V(0,0) = 2 instead, so every choice wraps.
@@ -619,6 +856,54 @@ match of VOQ(1,8) that runs beside the open grant must be dropped, so no
 request may appear in slot ``W+4``, and the cell of VOQ(1,6) that lost phase
 2 leaves later under the model's schedule.
 
+With three cells per VOQ the CRRD example runs three matchings. The one in
+``W+3`` reads the other set, which holds the same preload, so it repeats the
+figure (phase 2 in ``W+4``, reads in ``W+5``) and leaves that set with the
+moves of the table above. The one in ``W+4`` is the second matching of the
+figure's set and runs on its moves, as the reference's next slot does: link 0
+takes VOQ(0,3), link 1 VOQ(0,0) and link 2 VOQ(0,4), all granted in ``W+5``
+and read in ``W+6``. The figure's set then holds P_L(0,0) = 4, P_L(0,1) = 1,
+P_L(0,2) = 5, P_V(0,0) = 2, P_V(0,3) = 1, P_V(0,4) = 0, P_C(0,0) = 1,
+P_C(1,0) = 1, P_C(2,0) = 1 and P_C(2,1) = 1.
+
+Set alternation
+~~~~~~~~~~~~~~~
+
+``set_alternation`` runs in the CRRD build. It preloads the two sets
+differently, runs two consecutive matchings with one iteration, and checks
+that each chooses by its own set and that each one's grants move only its own
+set. IMs 0 and 1 hold two cells in VOQ 0 (OM 0) and two in VOQ 1 (OM 1), and
+the enable covers two samples. The test runs twice, with the first matching
+on set 1 and then on set 0: the enable is written in a slot ``W`` for which
+``W+2`` has the parity of the set that holds the first preload. Every pointer
+not listed is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - matching
+     - preload of its set
+     - requests, grants and reads
+     - moves of its set
+   * - first (phase 1 in ``W+2``)
+     - P_L(0,1) = P_L(1,1) = 1, P_C(1,1) = 1
+     - Links 0 and 1 of IMs 0 and 1 request OM 0 and OM 1. LC(0,0) grants
+       IM 0 and LC(1,1) grants IM 1, and the other two requests are lost.
+       In ``W+4`` IM 0 link 0 reads VOQ 0 and IM 1 link 1 reads VOQ 1.
+     - P_L(0,0) = 1, P_V(0,0) = 1, P_L(1,1) = 2, P_V(1,1) = 2,
+       P_C(0,0) = 1, P_C(1,1) = 2
+   * - second (phase 1 in ``W+3``)
+     - P_L(i,0) = P_L(i,2) = 1 and P_V(i,1) = 2 for IMs 0 and 1,
+       P_C(1,0) = 1
+     - Links 1 and 2 of IMs 0 and 1 request OM 0 and OM 1. LC(1,0) grants
+       IM 1 and LC(2,1) grants IM 0. In ``W+5`` IM 0 link 2 reads VOQ 1 and
+       IM 1 link 1 reads VOQ 0.
+     - P_L(0,2) = 2, P_V(0,1) = 0, P_L(1,1) = 1, P_V(1,0) = 2,
+       P_C(1,0) = 2, P_C(2,1) = 1
+
+The expected values were worked out by hand from the matching rules, and
+both sets are also compared with the model.
+
 Pointer access
 ~~~~~~~~~~~~~~
 
@@ -627,26 +912,30 @@ is expected to be refused must end with PSLVERR, and the pointers are read
 back afterwards.
 
 #. With the scheduler running after reset, writes to P_L or P_ML, P_V, P_C
-   and, in CMSD, P_SL are refused and every pointer still reads 0.
+   and, in CMSD, P_SL, one of them in set 1, are refused and every pointer
+   of both sets still reads 0.
 #. One cell for VOQ(0,4) is sent. In cycle 2 of its phase-2 slot the
    scheduler is disabled and P_L(0,0) (P_ML(0,0)) and P_C(0,1) are written
-   before the drain. Both writes are refused, and after the drain the
-   pointers hold the moves of the grant (P_L(0,0) = 5, or P_ML(0,0) = 2 and
-   P_SL(0,1,0) = 2, P_V(0,4) = 1 and P_C(0,1) = 1), as the model does.
-#. Every pointer is written with a legal value and read back.
+   before the drain. Both writes are refused, and after the drain the set of
+   the cell's matching holds the moves of the grant (P_L(0,0) = 5, or
+   P_ML(0,0) = 2 and P_SL(0,1,0) = 2, P_V(0,4) = 1 and P_C(0,1) = 1), the
+   other set is still 0, and both equal the model.
+#. Every pointer of each set is written with a legal value, the two sets
+   with different values, and read back.
 #. Values at the top of each range or with bit 31 set, link and VOQ indices
    out of range, P_SL in CRRD or with ``j`` or ``r`` out of range, kind 3,
-   P_C of OM ``K``, space 7 addresses with bits 7:3 set, and IM or CM
-   index 3 are all refused, a read of kind 3 too, and no pointer changes.
+   P_C of OM ``K``, space 7 addresses with bits 7:3 set, IM or CM index 3,
+   and out-of-range values in set 1 are all refused, a read of kind 3 too,
+   and no pointer of either set changes.
 #. The scheduler is enabled. A slot later STATUS.DRAINED reads 0 and
    writes are refused.
 #. The scheduler is disabled in slot ``s`` with nothing in flight, and a
    write of P_V(1,5) is made in cycle 1 of slots ``s+1``, ``s+2`` and
    ``s+3``. The first two are refused with STATUS.DRAINED at 0, the third is
-   taken with STATUS.DRAINED at 1.
+   taken with STATUS.DRAINED at 1. The probes write set 0.
 #. With the scheduler enabled, 54 cells from all ports run on the written
    pointers and are checked by the model cell by cell. After a final drain
-   every pointer equals the model's.
+   every pointer of both sets equals the model's.
 
 Results
 ~~~~~~~
@@ -669,8 +958,12 @@ Results
    * - ``pointer_access``
      - CRRD and CMSD
      - passed
+   * - ``set_alternation``
+     - CRRD
+     - passed
 
-Each run takes about 10 seconds in the simulator, with seed 1.
+These runs used seed 1 and the fabric with two pointer sets. A run takes
+about 25 seconds in the simulator, most of it to build.
 
 Dispatch matcher testbench
 --------------------------
