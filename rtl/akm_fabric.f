@@ -49,6 +49,7 @@ om/akm_egress_port.sv
 om/akm_credit_return.sv
 om/akm_output_module.sv
 ctl/akm_event_merge.sv
+ctl/akm_fault_masking.sv
 ctl/akm_fault_manager.sv
 ctl/akm_csr.sv
 top/akm_fabric.sv

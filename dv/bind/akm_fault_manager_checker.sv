@@ -1,8 +1,8 @@
 module akm_fault_manager_checker
   import akm_pkg::*;
 #(
-    parameter int LogEntries    = 32,
-    parameter int LogCountWidth = 6,
+    parameter int LogEntries    = 64,
+    parameter int LogCountWidth = 7,
     parameter int Links         = 8,
     parameter int FabricPorts   = 64,
     parameter int Modules       = 8
@@ -10,13 +10,18 @@ module akm_fault_manager_checker
     input logic clk,
     input logic rst,
 
-    input logic                     merged_valid,
-    input logic                     own_valid,
+    input logic                     low_valid,
+    input logic                     high_valid,
     input logic                     log_push,
-    input logic                     log_own_push,
+    input logic                     log_second_push,
     input logic [LogCountWidth-1:0] log_count,
     input logic [LogCountWidth-1:0] log_pop,
+    input logic [             31:0] log_overflow,
+    input logic [ DroppedWidth-1:0] low_dropped,
+    input logic [ DroppedWidth-1:0] high_dropped,
+    input logic [             31:0] lost_count,
     input logic                     event_logged,
+    input logic                     log_overflowed,
 
     input logic                    req_valid,
     input logic [IndAddrWidth-1:0] req_addr,
@@ -28,11 +33,12 @@ module akm_fault_manager_checker
     input logic [ MaxModules-1:0] auto_mask,
     input logic [ MaxModules-1:0] effective_mask,
     input logic [ MaxModules-1:0] software_mask,
+    input logic [ MaxModules-1:0] clear_cm,
     input logic [            3:0] auto_count,
     input logic [            3:0] auto_mask_limit,
     input logic                   mask_update,
     input logic [ MaxModules-1:0] mask_value,
-    input logic [      Links-1:0] cross_pending,
+    input logic [      Links-1:0] cross_waiting,
     input logic                   serve_valid,
     input logic [FabricPorts-1:0] port_pending,
     input logic [FabricPorts-1:0] port_served,
@@ -46,17 +52,23 @@ module akm_fault_manager_checker
   default clocking @(posedge clk);
   endclocking
 
+  // log occupancy and losses from the merged events alone
+  logic       first_fits;
+  logic       second_fits;
+  logic [1:0] log_lost;
+
+  assign first_fits  = low_valid && (int'(log_count) < LogEntries);
+  assign second_fits = high_valid && (int'(log_count) + int'(first_fits) < LogEntries);
+  assign log_lost    = 2'(low_valid && !first_fits) + 2'(high_valid && !second_fits);
+
   default disable iff (rst); a_log_bounded :
   assert property (int'(log_count) <= LogEntries);
 
   a_pop_bounded :
   assert property (log_pop <= log_count);
 
-  a_push_only_with_room :
-  assert property (log_push |-> int'(log_count) < LogEntries);
-
-  a_own_push_only_with_room :
-  assert property (log_own_push |-> int'(log_count) + int'(log_push) < LogEntries);
+  a_push_with_room :
+  assert property (log_push == first_fits && log_second_push == second_fits);
 
   a_count_follows :
   assert property (!$past(
@@ -68,11 +80,34 @@ module akm_fault_manager_checker
   ) + LogCountWidth'($past(
       log_push
   )) + LogCountWidth'($past(
-      log_own_push
+      log_second_push
+  )));
+
+  // every event that finds the log full adds one to LOG_OVERFLOW
+  a_log_overflow_exact :
+  assert property (!$past(rst) |-> log_overflow == $past(log_overflow) + 32'($past(log_lost)));
+
+  // class 6 adds every event lost before the log, two cycles after the merges report it
+  a_lost_count_exact :
+  assert property (!$past(
+      rst, 2
+  ) |-> lost_count == $past(
+      lost_count
+  ) + 32'($past(
+      low_dropped, 2
+  )) + 32'($past(
+      high_dropped, 2
   )));
 
   a_logged_per_event :
-  assert property (!$past(rst) |-> event_logged == $past(merged_valid || own_valid));
+  assert property (!$past(rst) |-> event_logged == $past(low_valid || high_valid));
+
+  a_overflow_pulse :
+  assert property (!$past(
+      rst
+  ) |-> log_overflowed == $past(
+      (log_lost != 0) || (low_dropped != 0) || (high_dropped != 0)
+  ));
 
   a_response_timing :
   assert property (rsp_valid == $past(
@@ -98,6 +133,10 @@ module akm_fault_manager_checker
   a_auto_mask_one_at_a_time :
   assert property ($onehot0(auto_mask & ~$past(auto_mask)));
 
+  // a cm's counts are cleared exactly when its effective bit falls
+  a_clear_on_fall :
+  assert property (!$past(rst) |-> clear_cm == ($past(effective_mask) & ~effective_mask));
+
   logic mask_sent_in_slot;
 
   always_ff @(posedge clk) begin
@@ -111,8 +150,19 @@ module akm_fault_manager_checker
   a_mask_value_stable :
   assert property (!mask_update |-> $stable(mask_value));
 
+  // a changed mask goes out in the next cycle unless the slot of that cycle already had one
+  a_mask_sent_when_free :
+  assert property ((effective_mask != mask_value)
+                   && (slot_last || !(mask_sent_in_slot || mask_update))
+                   |=> mask_update && (mask_value == $past(
+      effective_mask
+  )));
+
+  a_mask_update_only_on_change :
+  assert property (mask_update |-> mask_value != $past(mask_value));
+
   a_crossing_served :
-  assert property (cross_pending != '0 |-> serve_valid);
+  assert property (cross_waiting != '0 |-> serve_valid);
 
   // resync requests are kept until a broadcast covers them
   for (genvar port = 0; port < FabricPorts; port++) begin : g_port
@@ -133,11 +183,13 @@ module akm_fault_manager_checker
   assert property ((port_pending != '0) || (module_pending != '0) |=> resync_update);
 
   c_log_full :
-  cover property (int'(log_count) == LogEntries && merged_valid);
+  cover property (int'(log_count) == LogEntries && low_valid);
   c_auto_mask :
   cover property (auto_mask != '0);
   c_two_pushes :
-  cover property (log_push && log_own_push);
+  cover property (log_push && log_second_push);
+  c_unmask :
+  cover property (clear_cm != '0);
 
 endmodule
 
@@ -148,13 +200,18 @@ bind akm_fault_manager akm_fault_manager_checker #(
 ) u_fault_manager_checker (
     .clk            (clk),
     .rst            (rst),
-    .merged_valid   (merged.valid),
-    .own_valid      (own_valid),
+    .low_valid      (low_merged.valid),
+    .high_valid     (high_merged.valid),
     .log_push       (log_push),
-    .log_own_push   (log_own_push),
+    .log_second_push(log_second_push),
     .log_count      (log_count),
     .log_pop        (log_pop),
+    .log_overflow   (log_overflow),
+    .low_dropped    (low_merged.dropped),
+    .high_dropped   (high_merged.dropped),
+    .lost_count     (class_count[OverflowClass]),
     .event_logged   (event_logged),
+    .log_overflowed (log_overflowed),
     .req_valid      (regs.req_valid),
     .req_addr       (regs.req_addr),
     .rsp_valid      (regs.rsp_valid),
@@ -164,12 +221,13 @@ bind akm_fault_manager akm_fault_manager_checker #(
     .auto_mask      (auto_mask),
     .effective_mask (effective_mask),
     .software_mask  (software_mask),
-    .auto_count     (auto_count),
+    .clear_cm       (u_masking.clear_cm),
+    .auto_count     (u_masking.auto_count),
     .auto_mask_limit(auto_mask_limit),
     .mask_update    (mask_update),
     .mask_value     (mask_value),
-    .cross_pending  (cross_pending),
-    .serve_valid    (serve_valid),
+    .cross_waiting  (u_masking.cross_waiting),
+    .serve_valid    (u_masking.serve_valid),
     .port_pending   (port_pending),
     .port_served    (port_served),
     .port_new       (port_new),
@@ -178,3 +236,229 @@ bind akm_fault_manager akm_fault_manager_checker #(
     .module_new     (module_new),
     .resync_update  (resync_update)
 );
+
+// Masking and link error counts against the errors detected in the units, delayed by the
+// specified latency: a charge detected in cycle c is in the count from cycle c + 4. The
+// events that units lose are checked against their own holding places.
+module akm_fault_path_checker
+  import akm_pkg::*;
+#(
+    parameter  int N            = 8,
+    parameter  int M            = 8,
+    parameter  int K            = 8,
+    localparam int Latency      = 4,
+    localparam int CountWidth   = 16,
+    localparam int CounterWidth = 32
+) (
+    input logic clk
+);
+
+  typedef logic [M-1:0][7:0] per_cm_t;
+
+  logic rst;
+  assign rst = u_fault_manager.rst;
+
+  // detections per cycle, by the units' own checks
+  per_cm_t detected;
+  logic [K-1:0][M-1:0][LinkErrorKinds-1:0][7:0] detected_link;
+
+  logic [K-1:0][M-1:0] grant_error;
+  logic [M-1:0][K-1:0] missing_accept;
+  logic [K-1:0][M-1:0] cell_bad;
+  logic [K-1:0][M-1:0] cell_sideband;
+  logic [K-1:0][M-1:0] cell_poisoned;
+  logic [K-1:0][M-1:0][K-1:0] lost_new;
+  logic [K-1:0][M-1:0] unexpected;
+
+  for (genvar i = 0; i < K; i++) begin : g_im_detect
+    assign grant_error[i] = g_im[i].u_input_module.u_voq_manager.grant_error;
+  end
+
+  for (genvar r = 0; r < M; r++) begin : g_cm_detect
+    for (genvar i = 0; i < K; i++) begin : g_link
+      assign missing_accept[r][i] =
+          (g_cm[r].u_central_module.u_central_arbiter.slot_cycle == SlotCycleWidth'(AcceptCycle))
+          && !g_cm[r].u_central_module.u_central_arbiter.accept_bad[i]
+          && g_cm[r].u_central_module.u_central_arbiter.grant_issued[i].valid
+          && !g_cm[r].u_central_module.u_central_arbiter.grant_issued[i].open
+          && !g_cm[r].u_central_module.u_central_arbiter.accept_in[i].valid;
+    end
+  end
+
+  for (genvar j = 0; j < K; j++) begin : g_om_detect
+    for (genvar r = 0; r < M; r++) begin : g_link
+      assign cell_bad[j][r] = g_om[j].u_output_module.g_receiver[r].u_link_receiver.cell_bad_event;
+      assign cell_sideband[j][r] =
+          g_om[j].u_output_module.g_receiver[r].u_link_receiver.cell_sideband;
+      assign cell_poisoned[j][r] =
+          g_om[j].u_output_module.g_receiver[r].u_link_receiver.cell_poisoned;
+      assign lost_new[j][r] = g_om[j].u_output_module.g_receiver[r].u_link_receiver.lost_new;
+      assign unexpected[j][r] = g_om[j].u_output_module.g_receiver[r].u_link_receiver.unexpected
+          || g_om[j].u_output_module.g_receiver[r].u_link_receiver.misaligned;
+    end
+  end
+
+  always_comb begin
+    detected = '0;
+    detected_link = '0;
+    for (int r = 0; r < M; r++) begin
+      for (int i = 0; i < K; i++) begin
+        detected[r] = detected[r] + 8'(grant_error[i][r]) + 8'(missing_accept[r][i]);
+      end
+      for (int j = 0; j < K; j++) begin
+        detected_link[j][r][LinkErrorSideband] = 8'(cell_bad[j][r] && cell_sideband[j][r]);
+        detected_link[j][r][LinkErrorCrc] = 8'(cell_bad[j][r] && !cell_sideband[j][r]
+            && !cell_poisoned[j][r]);
+        detected_link[j][r][LinkErrorLost] = 8'($countones(lost_new[j][r]));
+        detected_link[j][r][LinkErrorUnexpected] = 8'(unexpected[j][r]);
+        for (int kind = 0; kind < LinkErrorKinds; kind++) begin
+          detected[r] = detected[r] + detected_link[j][r][kind];
+        end
+      end
+    end
+  end
+
+  // model counts, cleared with the fault manager's clear, which its own checker ties to the mask
+  per_cm_t detected_delay[Latency-1];
+  logic [K-1:0][M-1:0][LinkErrorKinds-1:0][7:0] link_delay[Latency-1];
+  logic [M-1:0][CountWidth-1:0] model_count;
+  logic [K-1:0][M-1:0][LinkErrorKinds-1:0][CounterWidth-1:0] model_link;
+  logic [MaxModules-1:0] clear_cm;
+
+  assign clear_cm = u_fault_manager.u_masking.clear_cm;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int stage = 0; stage < Latency - 1; stage++) begin
+        detected_delay[stage] <= '0;
+        link_delay[stage] <= '0;
+      end
+      model_count <= '0;
+      model_link  <= '0;
+    end else begin
+      detected_delay[0] <= detected;
+      link_delay[0] <= detected_link;
+      for (int stage = 1; stage < Latency - 1; stage++) begin
+        detected_delay[stage] <= detected_delay[stage-1];
+        link_delay[stage] <= link_delay[stage-1];
+      end
+      for (int r = 0; r < M; r++) begin
+        if (clear_cm[r]) begin
+          model_count[r] <= '0;
+        end else if (int'(model_count[r]) + int'(detected_delay[Latency-2][r])
+                     >= (1 << CountWidth)) begin
+          model_count[r] <= '1;
+        end else begin
+          model_count[r] <= model_count[r] + CountWidth'(detected_delay[Latency-2][r]);
+        end
+        for (int j = 0; j < K; j++) begin
+          for (int kind = 0; kind < LinkErrorKinds; kind++) begin
+            if (clear_cm[r]) model_link[j][r][kind] <= '0;
+            else
+              model_link[j][r][kind] <= model_link[j][r][kind]
+                + CounterWidth'(link_delay[Latency-2][j][r][kind]);
+          end
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  for (genvar r = 0; r < M; r++) begin : g_count
+    a_masking_count_exact :
+    assert property (disable iff (rst) u_fault_manager.u_masking.mask_count[r] == model_count[r]);
+
+    for (genvar j = 0; j < K; j++) begin : g_om_count
+      for (genvar kind = 0; kind < LinkErrorKinds; kind++) begin : g_kind
+        a_link_count_exact :
+        assert property (disable iff (rst)
+            u_fault_manager.u_masking.link_count[j][r][kind] == model_link[j][r][kind]);
+      end
+    end
+  end
+
+  c_charges_together :
+  cover property (detected[0] > 1);
+
+  // an ingress port pops one event, then holds at most two
+  for (genvar i = 0; i < K; i++) begin : g_ingress_lost
+    for (genvar h = 0; h < N; h++) begin : g_port
+      int held_after_pop;
+      int raised;
+      int lost;
+
+      always_comb begin
+        held_after_pop = int'(g_im[i].u_input_module.g_ingress[h].u_ingress_port.event_count);
+        if (held_after_pop > 0) held_after_pop--;
+        raised = int'(g_im[i].u_input_module.g_ingress[h].u_ingress_port.check_fail)
+            + int'(g_im[i].u_input_module.g_ingress[h].u_ingress_port.limit_drop);
+        lost = (held_after_pop + raised > 2) ? held_after_pop + raised - 2 : 0;
+      end
+
+      a_ingress_lost_exact :
+      assert property (disable iff (rst) !$past(
+          rst
+      ) |-> int'(g_im[i].u_input_module.g_ingress[h].u_ingress_port.events.dropped) == $past(
+          lost
+      ));
+    end
+  end
+
+  // the voq manager loses a repeat of a source that still waits in its class
+  for (genvar i = 0; i < K; i++) begin : g_voq_lost
+    int lost;
+
+    always_comb begin
+      lost = $countones(g_im[i].u_input_module.u_voq_manager.u_events.u_grant_class.detect
+          & g_im[i].u_input_module.u_voq_manager.u_events.u_grant_class.kept);
+      lost += $countones(
+          g_im[i].u_input_module.u_voq_manager.u_events.g_queue_class[1].u_class.detect
+          & g_im[i].u_input_module.u_voq_manager.u_events.g_queue_class[1].u_class.kept
+      );
+      lost += $countones(
+          g_im[i].u_input_module.u_voq_manager.u_events.g_queue_class[2].u_class.detect
+          & g_im[i].u_input_module.u_voq_manager.u_events.g_queue_class[2].u_class.kept
+      );
+      lost += $countones(
+          g_im[i].u_input_module.u_voq_manager.u_events.g_queue_class[3].u_class.detect
+          & g_im[i].u_input_module.u_voq_manager.u_events.g_queue_class[3].u_class.kept
+      );
+    end
+
+    a_voq_lost_exact :
+    assert property (disable iff (rst) !$past(
+        rst
+    ) |-> int'(g_im[i].u_input_module.u_voq_manager.events.dropped) == $past(
+        lost
+    ));
+  end
+
+  // a link receiver loses a raise of a kind that still waits
+  for (genvar j = 0; j < K; j++) begin : g_receiver_lost
+    for (genvar r = 0; r < M; r++) begin : g_link
+      int lost;
+
+      assign lost = $countones(
+          g_om[j].u_output_module.g_receiver[r].u_link_receiver.kind_raise
+          & g_om[j].u_output_module.g_receiver[r].u_link_receiver.kind_pending
+          & ~g_om[j].u_output_module.g_receiver[r].u_link_receiver.kind_take
+      );
+
+      a_receiver_lost_exact :
+      assert property (disable iff (rst) !$past(
+          rst
+      ) |-> int'(g_om[j].u_output_module.g_receiver[r].u_link_receiver.events.dropped) == $past(
+          lost
+      ));
+    end
+  end
+
+endmodule
+
+bind akm_fabric akm_fault_path_checker #(
+    .N(N),
+    .M(M),
+    .K(K)
+) u_fault_path_checker (.clk(clk));

@@ -14,8 +14,7 @@ module akm_central_arbiter
            akm_xbar_cfg_if.arbiter xbar,
            akm_ctrl_if.unit        control,
            akm_event_if.source     events,
-           akm_reg_if.slave        regs,
-    output logic                   event_overflow
+           akm_reg_if.slave        regs
 );
 
   localparam int OpenSplit = (Modules + 1) / 2;
@@ -342,19 +341,27 @@ module akm_central_arbiter
 
   akm_event_if link_events[EventSources] ();
 
+  // a regular grant without an accept is charged to this cm
   for (genvar source = 0; source < EventSources; source++) begin : g_event
     assign link_events[source].valid      = link_event_valid[source];
     assign link_events[source].event_info = link_event_info[source];
+    assign link_events[source].dropped    = '0;
+
+    always_comb begin
+      link_events[source].charge = '0;
+      link_events[source].charge[CentralIndex].message = ChargeWidth'((source >= Modules)
+          && link_event_valid[source] && (link_event_info[source].code == EvAcceptMismatch)
+          && link_event_info[source].detail[EventDetailWidth-1]);
+    end
   end
 
   akm_event_merge #(
       .Sources(EventSources)
   ) u_event_merge (
-      .clk     (clk),
-      .rst     (rst),
-      .sources (link_events),
-      .merged  (events),
-      .overflow(event_overflow)
+      .clk    (clk),
+      .rst    (rst),
+      .sources(link_events),
+      .merged (events)
   );
 
   // drained after two slot boundaries with the scheduler disabled

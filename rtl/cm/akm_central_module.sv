@@ -13,7 +13,6 @@ module akm_central_module
     akm_link_if.tx      link_out[Modules],
     akm_ctrl_if.unit    control,
     akm_event_if.source events,
-    output logic        event_overflow,
     akm_reg_if.slave    regs
 );
 
@@ -30,9 +29,8 @@ module akm_central_module
       .sched  (sched),
       .xbar   (xbar_cfg),
       .control(control),
-      .events        (events),
-      .event_overflow(event_overflow),
-      .regs          (regs)
+      .events (events),
+      .regs   (regs)
   );
 
   akm_crossbar #(

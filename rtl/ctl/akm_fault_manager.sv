@@ -11,10 +11,9 @@ module akm_fault_manager
     input logic clk,
     input logic rst,
 
-           akm_event_if.sink               events      [Sources],
-    input  logic             [Sources-1:0] overflow,
-           akm_reg_if.slave                regs,
-    output logic                           event_logged,
+           akm_event_if.sink events      [Sources],
+           akm_reg_if.slave  regs,
+    output logic             event_logged,
 
     input  logic          [        MaxModules-1:0] software_mask,
     input  logic          [        MaxModules-1:0] auto_mask_clear,
@@ -39,21 +38,26 @@ module akm_fault_manager
   localparam int ImLane = 0;
   localparam int CmLane = Modules;
   localparam int OmLane = Modules + Links;
-  localparam int LinkKinds = 4;
   localparam int LinkKindWidth = 2;
-  localparam int LinkCounters = Links * LinkKinds;
-  localparam int LinkIndexWidth = ModuleWidth + LinkKindWidth;
-  localparam int ChargeWidth = $clog2(2 * Modules + 2);
-  localparam int MaskCountWidth = LinkThresholdWidth;
 
   localparam int Classes = 7;
   localparam int OverflowClass = 6;
   localparam int CounterWidth = 32;
-  localparam int IncrementWidth = $clog2(Sources + 2);
-  localparam int LogEntries = 32;
+  localparam int IncrementWidth = $clog2(Sources + 1);
+  localparam int RegOffsetWidth = 8;
+
+  // the lanes reach the log through two merges, each with half of the oms
+  localparam int LaneDepth = 2;
+  localparam int LowOms = Modules / 2;
+  localparam int HighOms = Modules - LowOms;
+  localparam int LowLanes = Modules + LowOms;
+  localparam int HighLanes = Links + HighOms + 1;
+  localparam int OwnLane = HighLanes - 1;
+
+  localparam int LogEntries = 64;
   localparam int LogIndexWidth = $clog2(LogEntries);
   localparam int LogCountWidth = LogIndexWidth + 1;
-  localparam int RegOffsetWidth = 8;
+  localparam int LogDropWidth = 2;
 
   // indirect layout inside space 9
   localparam logic [3:0] RegCounters = 4'h0;
@@ -62,10 +66,7 @@ module akm_fault_manager
   localparam logic [RegOffsetWidth-1:0] RegLogCount = 8'h00;
   localparam logic [RegOffsetWidth-1:0] RegLogOverflow = 8'h01;
   localparam logic [RegOffsetWidth-1:0] RegLogPop = 8'h02;
-  localparam logic [1:0] RegLogEntryTag = 2'b01;
-
-  // grant without accept in the detail of EvAcceptMismatch
-  localparam int GrantWithoutAcceptBit = 15;
+  localparam int RegLogEntryBase = 'h40;
 
   typedef logic [CounterWidth-1:0] counter_t;
 
@@ -87,21 +88,13 @@ module akm_fault_manager
     endcase
   endfunction
 
-  logic   [SlotCycleWidth-1:0] slot_cycle;
-  logic   [     SlotWidth-1:0] slot_number;
-  logic                        slot_last;
+  logic    [SlotCycleWidth-1:0]                 slot_cycle;
+  logic    [     SlotWidth-1:0]                 slot_number;
+  logic                                         slot_last;
 
-  logic   [       Sources-1:0] arrive;
-  event_t [       Sources-1:0] arrive_info;
-
-  // merged lane of the log
-  akm_event_if merged ();
-  logic                                       merge_overflow;
-
-  // per-class counters
-  logic     [Classes-1:0][IncrementWidth-1:0] increment_next;
-  logic     [Classes-1:0][IncrementWidth-1:0] increment;
-  counter_t [Classes-1:0]                     class_count;
+  logic    [       Sources-1:0]                 arrive;
+  event_t  [       Sources-1:0]                 arrive_info;
+  charge_t [       Sources-1:0][MaxModules-1:0] lane_charge;
 
   akm_slot_timer u_slot_timer (
       .clk        (clk),
@@ -114,9 +107,73 @@ module akm_fault_manager
   for (genvar source = 0; source < Sources; source++) begin : g_source
     assign arrive[source]      = events[source].valid;
     assign arrive_info[source] = events[source].event_info;
+    assign lane_charge[source] = events[source].charge;
   end
 
-  // class counters count every lane, before the merge can lose an event
+  // lanes into the two merges, the manager's own events last
+  akm_event_if low_lanes[LowLanes] ();
+  akm_event_if high_lanes[HighLanes] ();
+  akm_event_if low_merged ();
+  akm_event_if high_merged ();
+
+  logic   own_valid;
+  event_t own_info;
+
+  for (genvar lane = 0; lane < LowLanes; lane++) begin : g_low_lane
+    localparam int Source = (lane < Modules) ? ImLane + lane : OmLane + lane - Modules;
+    assign low_lanes[lane].valid      = events[Source].valid;
+    assign low_lanes[lane].event_info = events[Source].event_info;
+    assign low_lanes[lane].dropped    = events[Source].dropped;
+    assign low_lanes[lane].charge     = '0;
+  end
+
+  for (genvar lane = 0; lane < OwnLane; lane++) begin : g_high_lane
+    localparam int Source = (lane < Links) ? CmLane + lane : OmLane + LowOms + lane - Links;
+    assign high_lanes[lane].valid      = events[Source].valid;
+    assign high_lanes[lane].event_info = events[Source].event_info;
+    assign high_lanes[lane].dropped    = events[Source].dropped;
+    assign high_lanes[lane].charge     = '0;
+  end
+
+  assign high_lanes[OwnLane].valid      = own_valid;
+  assign high_lanes[OwnLane].event_info = own_info;
+  assign high_lanes[OwnLane].dropped    = '0;
+  assign high_lanes[OwnLane].charge     = '0;
+
+  akm_event_merge #(
+      .Sources(LowLanes),
+      .Depth  (LaneDepth)
+  ) u_low_merge (
+      .clk    (clk),
+      .rst    (rst),
+      .sources(low_lanes),
+      .merged (low_merged)
+  );
+
+  akm_event_merge #(
+      .Sources(HighLanes),
+      .Depth  (LaneDepth)
+  ) u_high_merge (
+      .clk    (clk),
+      .rst    (rst),
+      .sources(high_lanes),
+      .merged (high_merged)
+  );
+
+  logic unused_merged_charge;
+  assign unused_merged_charge = ^{low_merged.charge, high_merged.charge};
+
+  // events lost before the log, every lane and both merges
+  logic [DroppedWidth:0] dropped;
+
+  assign dropped = {1'b0, low_merged.dropped} + {1'b0, high_merged.dropped};
+
+  // per-class counters count every lane, before the merges can lose an event
+  logic     [   Classes-1:0][IncrementWidth-1:0] increment_next;
+  logic     [   Classes-1:0][IncrementWidth-1:0] increment;
+  logic     [DroppedWidth:0]                     lost_increment;
+  counter_t [   Classes-1:0]                     class_count;
+
   always_comb begin
     increment_next = '0;
     for (int class_index = 0; class_index < OverflowClass; class_index++) begin
@@ -126,230 +183,58 @@ module akm_fault_manager
         end
       end
     end
-    for (int source = 0; source < Sources; source++) begin
-      if (overflow[source]) begin
-        increment_next[OverflowClass] = increment_next[OverflowClass] + 1'b1;
-      end
-    end
-    if (merge_overflow) begin
-      increment_next[OverflowClass] = increment_next[OverflowClass] + 1'b1;
-    end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      increment   <= '0;
-      class_count <= '0;
+      increment      <= '0;
+      lost_increment <= '0;
+      class_count    <= '0;
     end else begin
-      increment <= increment_next;
-      for (int class_index = 0; class_index < Classes; class_index++) begin
+      increment      <= increment_next;
+      lost_increment <= dropped;
+      for (int class_index = 0; class_index < OverflowClass; class_index++) begin
         class_count[class_index] <= class_count[class_index] + CounterWidth'(increment[class_index]);
       end
+      class_count[OverflowClass] <= class_count[OverflowClass] + CounterWidth'(lost_increment);
     end
   end
 
-  // link events of each OM lane, decoded and registered
-  logic [   Modules-1:0][   ModuleWidth-1:0]                   link_cm_next;
-  logic [   Modules-1:0]                                       link_event_next;
-  logic [   Modules-1:0][LinkIndexWidth-1:0]                   link_event_index_next;
-  logic [   Modules-1:0]                                       link_event;
-  logic [   Modules-1:0][LinkIndexWidth-1:0]                   link_event_index;
-  logic [   Modules-1:0][  LinkCounters-1:0][CounterWidth-1:0] link_count;
-  logic [   Modules-1:0][  CounterWidth-1:0]                   link_count_next;
-  logic [MaxModules-1:0]                                       clear_cm;
+  // masking counts, link error counts, crossings and the mask broadcast
+  logic        [       ModuleWidth-1:0] read_cm;
+  logic        [       ModuleWidth-1:0] read_om;
+  link_error_e                          read_kind;
+  counter_t                             read_link_count;
+  logic        [LinkThresholdWidth-1:0] read_mask_count;
 
-  always_comb begin
-    for (int om = 0; om < Modules; om++) begin
-      link_cm_next[om] = arrive_info[OmLane+om].location[ModuleWidth+:ModuleWidth];
-      link_event_next[om] = arrive[OmLane+om] && (arrive_info[OmLane+om].code >= EvLinkCrc)
-          && (arrive_info[OmLane+om].code <= EvLinkUnexpected) && (int'(link_cm_next[om]) < Links);
-      link_event_index_next[om] = LinkIndexWidth'({
-        link_cm_next[om], LinkKindWidth'(arrive_info[OmLane+om].code - EvLinkCrc)
-      });
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      link_event       <= '0;
-      link_event_index <= '0;
-    end else begin
-      link_event       <= link_event_next;
-      link_event_index <= link_event_index_next;
-    end
-  end
-
-  // one incrementer per OM, the counters of an unmasked CM restart at zero
-  always_comb begin
-    for (int om = 0; om < Modules; om++) begin
-      link_count_next[om] = '0;
-      for (int counter = 0; counter < LinkCounters; counter++) begin
-        if (int'(link_event_index[om]) == counter) begin
-          link_count_next[om] = link_count[om][counter] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      link_count <= '0;
-    end else begin
-      for (int om = 0; om < Modules; om++) begin
-        for (int counter = 0; counter < LinkCounters; counter++) begin
-          if (clear_cm[counter/LinkKinds]) begin
-            link_count[om][counter] <= '0;
-          end else if (link_event[om] && int'(link_event_index[om]) == counter) begin
-            link_count[om][counter] <= link_count_next[om];
-          end
-        end
-      end
-    end
-  end
-
-  // masking count per CM: link errors, bad grants of its links, grants without an accept
-  logic [Links-1:0][   ChargeWidth-1:0] charge_next;
-  logic [Links-1:0][   ChargeWidth-1:0] charge;
-  logic [Links-1:0][MaskCountWidth-1:0] mask_count;
-  logic [Links-1:0][  MaskCountWidth:0] mask_sum;
-
-  always_comb begin
-    for (int cm = 0; cm < Links; cm++) begin
-      charge_next[cm] = '0;
-      for (int om = 0; om < Modules; om++) begin
-        if (link_event_next[om] && int'(link_cm_next[om]) == cm) begin
-          charge_next[cm] = charge_next[cm] + 1'b1;
-        end
-      end
-      for (int im = 0; im < Modules; im++) begin
-        if (arrive[ImLane+im] && arrive_info[ImLane+im].code == EvGrantParity
-            && int'(arrive_info[ImLane+im].location[ModuleWidth-1:0]) == cm) begin
-          charge_next[cm] = charge_next[cm] + 1'b1;
-        end
-      end
-      if (arrive[CmLane+cm] && arrive_info[CmLane+cm].code == EvAcceptMismatch
-          && arrive_info[CmLane+cm].detail[GrantWithoutAcceptBit]) begin
-        charge_next[cm] = charge_next[cm] + 1'b1;
-      end
-    end
-  end
-
-  // the count saturates, so a crossing is never missed by a wrap
-  always_comb begin
-    for (int cm = 0; cm < Links; cm++) begin
-      mask_sum[cm] = {1'b0, mask_count[cm]} + (MaskCountWidth + 1)'(charge[cm]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      charge     <= '0;
-      mask_count <= '0;
-    end else begin
-      charge <= charge_next;
-      for (int cm = 0; cm < Links; cm++) begin
-        if (clear_cm[cm]) begin
-          mask_count[cm] <= '0;
-        end else if (mask_sum[cm][MaskCountWidth]) begin
-          mask_count[cm] <= '1;
-        end else begin
-          mask_count[cm] <= mask_sum[cm][MaskCountWidth-1:0];
-        end
-      end
-    end
-  end
-
-  // threshold crossings, one decided per cycle in CM order
-  logic   [         Links-1:0] crossed;
-  logic   [         Links-1:0] cross_pending;
-  logic   [         Links-1:0] cross_new;
-  logic                        serve_valid;
-  logic   [   ModuleWidth-1:0] serve_cm;
-  logic   [AutoLimitWidth-1:0] auto_count;
-  logic                        serve_masks;
-  logic   [    MaxModules-1:0] effective_previous;
-  event_t                      own_info;
-  logic                        own_valid;
-
-  always_comb begin
-    for (int cm = 0; cm < Links; cm++) begin
-      cross_new[cm] = !crossed[cm] && !clear_cm[cm] && (link_threshold != '0)
-          && (mask_count[cm] >= link_threshold);
-    end
-    serve_valid = 1'b0;
-    serve_cm    = '0;
-    for (int cm = Links - 1; cm >= 0; cm--) begin
-      if (cross_pending[cm]) begin
-        serve_valid = 1'b1;
-        serve_cm    = ModuleWidth'(cm);
-      end
-    end
-    auto_count = '0;
-    for (int cm = 0; cm < Links; cm++) begin
-      auto_count = auto_count + AutoLimitWidth'(auto_mask[cm]);
-    end
-    serve_masks = serve_valid && !effective_mask[serve_cm] && (auto_count < auto_mask_limit);
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      crossed            <= '0;
-      cross_pending      <= '0;
-      auto_mask          <= '0;
-      effective_previous <= '0;
-      own_valid          <= 1'b0;
-      own_info           <= '0;
-      cm_masked          <= 1'b0;
-      threshold_crossed  <= 1'b0;
-    end else begin
-      effective_previous <= effective_mask;
-      for (int cm = 0; cm < Links; cm++) begin
-        if (clear_cm[cm]) begin
-          crossed[cm]       <= 1'b0;
-          cross_pending[cm] <= 1'b0;
-        end else begin
-          crossed[cm] <= crossed[cm] || cross_new[cm];
-          cross_pending[cm] <= (cross_pending[cm] && !(serve_valid && int'(serve_cm) == cm))
-              || cross_new[cm];
-        end
-      end
-      auto_mask <= auto_mask & ~auto_mask_clear;
-      if (serve_masks) auto_mask[serve_cm] <= 1'b1;
-
-      own_valid         <= serve_valid;
-      cm_masked         <= serve_masks;
-      threshold_crossed <= serve_valid && !serve_masks;
-      own_info          <= '0;
-      if (serve_valid) begin
-        own_info.code     <= serve_masks ? EvCmMaskAuto : EvCmThreshold;
-        own_info.location <= EventLocationWidth'(serve_cm);
-        own_info.detail   <= EventDetailWidth'(mask_count[serve_cm]);
-        own_info.slot     <= slot_number;
-      end
-    end
-  end
-
-  // only the CMs of the build can be masked
-  assign effective_mask = (software_mask | auto_mask) & MaxModules'((1 << Links) - 1);
-  assign clear_cm = effective_previous & ~effective_mask;
-
-  // mask broadcast, at most one per slot
-  logic mask_sent;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      mask_update <= 1'b0;
-      mask_value  <= '0;
-      mask_sent   <= 1'b0;
-    end else begin
-      mask_update <= 1'b0;
-      if (!mask_sent && (effective_mask != mask_value)) begin
-        mask_update <= 1'b1;
-        mask_value  <= effective_mask;
-      end
-      mask_sent <= !slot_last && (mask_sent || (effective_mask != mask_value));
-    end
-  end
+  akm_fault_masking #(
+      .Modules(Modules),
+      .Links  (Links),
+      .Sources(Sources)
+  ) u_masking (
+      .clk              (clk),
+      .rst              (rst),
+      .slot_number      (slot_number),
+      .slot_last        (slot_last),
+      .lane_charge      (lane_charge),
+      .software_mask    (software_mask),
+      .auto_mask_clear  (auto_mask_clear),
+      .link_threshold   (link_threshold),
+      .auto_mask_limit  (auto_mask_limit),
+      .auto_mask        (auto_mask),
+      .effective_mask   (effective_mask),
+      .mask_update      (mask_update),
+      .mask_value       (mask_value),
+      .cm_masked        (cm_masked),
+      .threshold_crossed(threshold_crossed),
+      .own_valid        (own_valid),
+      .own_info         (own_info),
+      .read_cm          (read_cm),
+      .read_om          (read_om),
+      .read_kind        (read_kind),
+      .read_link_count  (read_link_count),
+      .read_mask_count  (read_mask_count)
+  );
 
   // resync requests, queued as pending ports, modules and all
   logic          [    FabricPorts-1:0] port_new;
@@ -452,34 +337,25 @@ module akm_fault_manager
     end
   end
 
-  // one event per cycle from the lanes into the log, plus the manager's own
+  // up to two events per cycle into the log, the low merge's first
   log_head_t [   LogEntries-1:0]                       log_head;
   logic      [   LogEntries-1:0][EventDetailWidth-1:0] log_detail;
   logic      [LogIndexWidth-1:0]                       log_first;
   logic      [LogCountWidth-1:0]                       log_count;
   logic      [LogIndexWidth-1:0]                       log_tail;
-  logic      [LogIndexWidth-1:0]                       log_own_tail;
+  logic      [LogIndexWidth-1:0]                       log_second_tail;
   logic                                                log_push;
-  logic                                                log_own_push;
+  logic                                                log_second_push;
   logic      [LogCountWidth-1:0]                       log_pop;
-  logic      [              1:0]                       log_drops;
+  logic      [ LogDropWidth-1:0]                       log_drops;
   counter_t                                            log_overflow;
 
-  akm_event_merge #(
-      .Sources(Sources)
-  ) u_event_merge (
-      .clk     (clk),
-      .rst     (rst),
-      .sources (events),
-      .merged  (merged),
-      .overflow(merge_overflow)
-  );
-
   assign log_tail = log_first + LogIndexWidth'(log_count);
-  assign log_own_tail = log_tail + LogIndexWidth'(log_push);
-  assign log_push = merged.valid && (int'(log_count) < LogEntries);
-  assign log_own_push = own_valid && (int'(log_count) + int'(log_push) < LogEntries);
-  assign log_drops = 2'(merged.valid && !log_push) + 2'(own_valid && !log_own_push);
+  assign log_second_tail = log_tail + LogIndexWidth'(log_push);
+  assign log_push = low_merged.valid && (int'(log_count) < LogEntries);
+  assign log_second_push = high_merged.valid && (int'(log_count) + int'(log_push) < LogEntries);
+  assign log_drops = LogDropWidth'(low_merged.valid && !log_push)
+      + LogDropWidth'(high_merged.valid && !log_second_push);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -490,9 +366,9 @@ module akm_fault_manager
       log_overflowed <= 1'b0;
     end else begin
       log_first <= log_first + LogIndexWidth'(log_pop);
-      log_count <= log_count - log_pop + LogCountWidth'(log_push) + LogCountWidth'(log_own_push);
-      event_logged <= merged.valid || own_valid;
-      log_overflowed <= (log_drops != '0);
+      log_count <= log_count - log_pop + LogCountWidth'(log_push) + LogCountWidth'(log_second_push);
+      event_logged <= low_merged.valid || high_merged.valid;
+      log_overflowed <= (log_drops != '0) || (dropped != '0);
       log_overflow <= log_overflow + CounterWidth'(log_drops);
     end
   end
@@ -500,16 +376,16 @@ module akm_fault_manager
   // entries keep the slot stamp of the source
   always_ff @(posedge clk) begin
     if (log_push) begin
-      log_head[log_tail].location <= merged.event_info.location;
-      log_head[log_tail].code     <= merged.event_info.code;
-      log_head[log_tail].slot     <= merged.event_info.slot;
-      log_detail[log_tail]        <= merged.event_info.detail;
+      log_head[log_tail].location <= low_merged.event_info.location;
+      log_head[log_tail].code     <= low_merged.event_info.code;
+      log_head[log_tail].slot     <= low_merged.event_info.slot;
+      log_detail[log_tail]        <= low_merged.event_info.detail;
     end
-    if (log_own_push) begin
-      log_head[log_own_tail].location <= own_info.location;
-      log_head[log_own_tail].code     <= own_info.code;
-      log_head[log_own_tail].slot     <= own_info.slot;
-      log_detail[log_own_tail]        <= own_info.detail;
+    if (log_second_push) begin
+      log_head[log_second_tail].location <= high_merged.event_info.location;
+      log_head[log_second_tail].code     <= high_merged.event_info.code;
+      log_head[log_second_tail].slot     <= high_merged.event_info.slot;
+      log_detail[log_second_tail]        <= high_merged.event_info.detail;
     end
   end
 
@@ -528,6 +404,7 @@ module akm_fault_manager
   logic                      reg_is_count;
   logic                      reg_is_overflow;
   logic                      reg_is_pop;
+  logic [   LogIndexWidth:0] reg_entry_offset;
   logic [ LogIndexWidth-1:0] reg_entry;
   logic [ LogIndexWidth-1:0] reg_entry_slot;
   logic                      reg_entry_held;
@@ -557,7 +434,7 @@ module akm_fault_manager
 
   // in space 8 the block is the CM and the offset holds the OM and the kind
   assign reg_is_link = reg_stage_link && (int'(reg_stage_block) < Links)
-      && (int'(reg_stage_offset[7:4]) < Modules) && (int'(reg_stage_offset[3:0]) < LinkKinds);
+      && (int'(reg_stage_offset[7:4]) < Modules) && (int'(reg_stage_offset[3:0]) < LinkErrorKinds);
   assign reg_is_counter = !reg_stage_link && (reg_stage_block == RegCounters)
       && (int'(reg_stage_offset) < Classes);
   assign reg_is_mask_count = !reg_stage_link && (reg_stage_block == RegMaskCounts)
@@ -569,10 +446,16 @@ module akm_fault_manager
   assign reg_is_pop = !reg_stage_link && (reg_stage_block == RegLog)
       && (reg_stage_offset == RegLogPop);
   assign reg_is_entry = !reg_stage_link && (reg_stage_block == RegLog)
-      && (reg_stage_offset[RegOffsetWidth-1:RegOffsetWidth-2] == RegLogEntryTag);
-  assign reg_entry = reg_stage_offset[LogIndexWidth:1];
+      && (int'(reg_stage_offset) >= RegLogEntryBase)
+      && (int'(reg_stage_offset) < RegLogEntryBase + 2 * LogEntries);
+  assign reg_entry_offset = (LogIndexWidth + 1)'(reg_stage_offset - RegOffsetWidth'(RegLogEntryBase));
+  assign reg_entry = reg_entry_offset[LogIndexWidth:1];
   assign reg_entry_slot = log_first + reg_entry;
   assign reg_entry_held = (LogCountWidth'(reg_entry) < log_count);
+
+  assign read_cm = reg_stage_link ? ModuleWidth'(reg_stage_block) : ModuleWidth'(reg_stage_offset);
+  assign read_om = ModuleWidth'(reg_stage_offset[7:4]);
+  assign read_kind = link_error_e'(reg_stage_offset[LinkKindWidth-1:0]);
 
   // reads are refused nowhere inside the map, writes everywhere but LOG_POP
   assign reg_error = reg_stage_valid
@@ -584,14 +467,7 @@ module akm_fault_manager
     reg_rdata = '0;
     if (reg_stage_valid && !reg_stage_write) begin
       if (reg_is_link) begin
-        for (int om = 0; om < Modules; om++) begin
-          for (int counter = 0; counter < LinkCounters; counter++) begin
-            if (int'(reg_stage_offset[7:4]) == om
-                && int'(reg_stage_block) * LinkKinds + int'(reg_stage_offset[3:0]) == counter) begin
-              reg_rdata = link_count[om][counter];
-            end
-          end
-        end
+        reg_rdata = read_link_count;
       end else if (reg_is_counter) begin
         for (int class_index = 0; class_index < Classes; class_index++) begin
           if (int'(reg_stage_offset) == class_index) begin
@@ -599,17 +475,13 @@ module akm_fault_manager
           end
         end
       end else if (reg_is_mask_count) begin
-        for (int cm = 0; cm < Links; cm++) begin
-          if (int'(reg_stage_offset) == cm) begin
-            reg_rdata = IndDataWidth'(mask_count[cm]);
-          end
-        end
+        reg_rdata = IndDataWidth'(read_mask_count);
       end else if (reg_is_count) begin
         reg_rdata = IndDataWidth'(log_count);
       end else if (reg_is_overflow) begin
         reg_rdata = log_overflow;
       end else if (reg_is_entry && reg_entry_held) begin
-        reg_rdata = reg_stage_offset[0] ?
+        reg_rdata = reg_entry_offset[0] ?
             IndDataWidth'(log_detail[reg_entry_slot]) : IndDataWidth'(log_head[reg_entry_slot]);
       end
     end

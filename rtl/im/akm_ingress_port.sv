@@ -357,10 +357,13 @@ module akm_ingress_port
   end
 
   // events, at most two raised per cycle into a two-entry queue
+  localparam int EventDroppedWidth = 2;
+
   event_t                             check_event;
   event_t                             limit_event;
   event_t [      EventQueueDepth-1:0] event_queue;
   logic   [$clog2(EventQueueDepth):0] event_count;
+  logic   [    EventDroppedWidth-1:0] event_dropped;
 
   always_comb begin
     check_event.location = Location;
@@ -376,14 +379,18 @@ module akm_ingress_port
     limit_event.slot     = slot_number;
   end
 
+  // an event that finds the queue full is counted as dropped
   always_ff @(posedge clk) begin
     if (rst) begin
-      event_count <= '0;
+      event_count   <= '0;
+      event_dropped <= '0;
     end else begin
       event_t [      EventQueueDepth-1:0] next_queue;
       logic   [$clog2(EventQueueDepth):0] next_count;
-      next_queue = event_queue;
-      next_count = event_count;
+      logic   [    EventDroppedWidth-1:0] next_dropped;
+      next_queue   = event_queue;
+      next_count   = event_count;
+      next_dropped = '0;
       if (next_count != '0) begin
         next_queue[0] = event_queue[1];
         next_count    = next_count - 1'b1;
@@ -391,18 +398,25 @@ module akm_ingress_port
       if (check_fail && (int'(next_count) < EventQueueDepth)) begin
         next_queue[next_count[0]] = check_event;
         next_count = next_count + 1'b1;
+      end else if (check_fail) begin
+        next_dropped = next_dropped + 1'b1;
       end
       if (limit_drop && (int'(next_count) < EventQueueDepth)) begin
         next_queue[next_count[0]] = limit_event;
         next_count = next_count + 1'b1;
+      end else if (limit_drop) begin
+        next_dropped = next_dropped + 1'b1;
       end
-      event_queue <= next_queue;
-      event_count <= next_count;
+      event_queue   <= next_queue;
+      event_count   <= next_count;
+      event_dropped <= next_dropped;
     end
   end
 
   assign events.valid      = (event_count != '0);
   assign events.event_info = event_queue[0];
+  assign events.dropped    = DroppedWidth'(event_dropped);
+  assign events.charge     = '0;
 
   akm_port_counters #(
       .Counters  (Counters),

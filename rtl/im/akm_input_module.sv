@@ -22,7 +22,6 @@ module akm_input_module
     akm_credit_if.im    credits[Modules*Ports],
     akm_ctrl_if.unit    control,
     akm_event_if.source events,
-    output logic        event_overflow,
     akm_reg_if.slave    regs
 );
 
@@ -155,14 +154,17 @@ module akm_input_module
     end
   end
 
+  // the buffer charges no cm and reports no lost events
+  assign unit_events[Ports+1].dropped = '0;
+  assign unit_events[Ports+1].charge  = '0;
+
   akm_event_merge #(
       .Sources(EventSources)
   ) u_event_merge (
-      .clk     (clk),
-      .rst     (rst),
-      .sources (unit_events),
-      .merged  (events),
-      .overflow(event_overflow)
+      .clk    (clk),
+      .rst    (rst),
+      .sources(unit_events),
+      .merged (events)
   );
 
   akm_reg_fanout #(

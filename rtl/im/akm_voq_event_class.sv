@@ -3,7 +3,8 @@ module akm_voq_event_class
 #(
     parameter  int Sources     = 8,
     parameter  int DetailWidth = 1,
-    localparam int IndexWidth  = (Sources > 1) ? $clog2(Sources) : 1
+    localparam int IndexWidth  = (Sources > 1) ? $clog2(Sources) : 1,
+    localparam int LostWidth   = $clog2(Sources + 1)
 ) (
     input logic clk,
     input logic rst,
@@ -17,7 +18,8 @@ module akm_voq_event_class
     output logic [ IndexWidth-1:0] head_index,
     output logic [DetailWidth-1:0] head_detail,
     output logic [  SlotWidth-1:0] head_slot,
-    input  logic                   head_taken
+    input  logic                   head_taken,
+    output logic [  LostWidth-1:0] lost_count
 );
 
   logic [    Sources-1:0]                  pending;
@@ -55,7 +57,14 @@ module akm_voq_event_class
     end
   end
 
-  // a repeat while pending keeps the first stamp and detail
+  // a repeat while pending is lost, and the pending event keeps the first stamp and detail
+  always_comb begin
+    lost_count = '0;
+    for (int source = 0; source < Sources; source++) begin
+      lost_count = lost_count + LostWidth'(detect[source] && kept[source]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       pending <= '0;

@@ -19,8 +19,10 @@ module akm_voq_events
     input logic [Queues-1:0]                       timeout_expired,
     input logic [Queues-1:0]                       starved,
 
-    output logic   event_found,
-    output event_t event_next
+    output logic                       event_found,
+    output event_t                     event_next,
+    output logic    [DroppedWidth-1:0] event_dropped,
+    output charge_t [  MaxModules-1:0] event_charge
 );
 
   localparam int Classes = 4;
@@ -32,6 +34,8 @@ module akm_voq_events
   localparam int ClassTimeout = 2;
   localparam int ClassWatchdog = 3;
   localparam int WatchdogBase = ModuleIndex * MaxModules * MaxPorts;
+  localparam int LinkLostWidth = $clog2(Links + 1);
+  localparam int QueueLostWidth = $clog2(Queues + 1);
 
   logic [         Classes-1:0]                      head_valid;
   logic [         Classes-1:0]                      head_taken;
@@ -43,6 +47,8 @@ module akm_voq_events
   logic                                             class_valid;
   logic [         Classes-1:0]                      class_pick;
   logic [      ClassWidth-1:0]                      class_index;
+  logic [   LinkLostWidth-1:0]                      grant_lost;
+  logic [         Classes-1:0][ QueueLostWidth-1:0] queue_lost;
 
   // grant errors per link
   akm_voq_event_class #(
@@ -58,10 +64,12 @@ module akm_voq_events
       .head_index   (grant_index),
       .head_detail  (grant_detail),
       .head_slot    (head_slot[ClassGrant]),
-      .head_taken   (head_taken[ClassGrant])
+      .head_taken   (head_taken[ClassGrant]),
+      .lost_count   (grant_lost)
   );
 
   assign queue_index[ClassGrant] = '0;
+  assign queue_lost[ClassGrant]  = '0;
 
   // credit parity, resync timeout and watchdog per queue
   for (genvar kind = ClassCredit; kind < Classes; kind++) begin : g_queue_class
@@ -89,7 +97,8 @@ module akm_voq_events
         .head_index   (queue_index[kind]),
         .head_detail  (unused_detail),
         .head_slot    (head_slot[kind]),
-        .head_taken   (head_taken[kind])
+        .head_taken   (head_taken[kind]),
+        .lost_count   (queue_lost[kind])
     );
   end
 
@@ -110,6 +119,18 @@ module akm_voq_events
   always_ff @(posedge clk) begin
     if (rst) class_pointer <= '0;
     else if (class_valid) class_pointer <= class_index + ClassWidth'(1);
+  end
+
+  // lost events of all classes, and every grant error charged to the cm of its link
+  always_comb begin
+    event_dropped = DroppedWidth'(grant_lost);
+    for (int kind = ClassCredit; kind < Classes; kind++) begin
+      event_dropped = event_dropped + DroppedWidth'(queue_lost[kind]);
+    end
+    event_charge = '0;
+    for (int link = 0; link < Links; link++) begin
+      event_charge[link].message = ChargeWidth'(grant_error[link]);
+    end
   end
 
   // egress port p = j*Ports + h of queue v = h*Modules + j

@@ -353,8 +353,10 @@ module akm_voq_manager
   );
 
   // events
-  logic   event_found;
-  event_t event_next;
+  logic                       event_found;
+  event_t                     event_next;
+  logic    [DroppedWidth-1:0] event_dropped;
+  charge_t [  MaxModules-1:0] event_charge;
 
   akm_voq_events #(
       .Modules    (Modules),
@@ -372,16 +374,22 @@ module akm_voq_manager
       .timeout_expired   (timeout_expired),
       .starved           (starved),
       .event_found       (event_found),
-      .event_next        (event_next)
+      .event_next        (event_next),
+      .event_dropped     (event_dropped),
+      .event_charge      (event_charge)
   );
 
   always_ff @(posedge clk) begin
     if (rst) begin
       events.valid      <= 1'b0;
       events.event_info <= '0;
+      events.dropped    <= '0;
+      events.charge     <= '0;
     end else begin
       events.valid      <= event_found;
       events.event_info <= event_next;
+      events.dropped    <= event_dropped;
+      events.charge     <= event_charge;
     end
   end
 

@@ -264,6 +264,7 @@ module akm_link_receiver
   logic                           cell_sideband;
   logic                           cell_poisoned;
   logic   [$clog2(Modules+1)-1:0] claim_count;
+  logic   [$clog2(Modules+1)-1:0] lost_count;
 
   assign cell_sideband  = cell_sideband_bad || beat_sideband_bad;
   assign cell_poisoned  = cell_poison || beat_poison;
@@ -271,9 +272,36 @@ module akm_link_receiver
 
   always_comb begin
     claim_count = '0;
+    lost_count  = '0;
     for (int source = 0; source < Modules; source++) begin
       claim_count = claim_count + $bits(claim_count)'(claim_now[source]);
+      lost_count  = lost_count + $bits(lost_count)'(lost_new[source]);
     end
+  end
+
+  // charges of this link's cm, at most one kind in a cycle, reported in the next cycle
+  charge_t [MaxModules-1:0] link_charge;
+
+  always_comb begin
+    link_charge = '0;
+    if (cell_bad_event && cell_sideband) begin
+      link_charge[LinkIndex].link_kind = LinkErrorSideband;
+      link_charge[LinkIndex].link      = ChargeWidth'(1);
+    end else if (cell_bad_event && !cell_poisoned) begin
+      link_charge[LinkIndex].link_kind = LinkErrorCrc;
+      link_charge[LinkIndex].link      = ChargeWidth'(1);
+    end else if (lost_new != '0) begin
+      link_charge[LinkIndex].link_kind = LinkErrorLost;
+      link_charge[LinkIndex].link      = ChargeWidth'(lost_count);
+    end else if (unexpected || misaligned) begin
+      link_charge[LinkIndex].link_kind = LinkErrorUnexpected;
+      link_charge[LinkIndex].link      = ChargeWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) events.charge <= '0;
+    else events.charge <= link_charge;
   end
 
   always_comb begin
@@ -314,19 +342,34 @@ module akm_link_receiver
   end
 
   // lowest kind first
-  assign kind_take = kind_pending & (~kind_pending + EventKinds'(1));
+  localparam int KindLostWidth = $clog2(EventKinds + 1);
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      kind_pending <= '0;
-      events.valid <= 1'b0;
-    end else begin
-      kind_pending <= (kind_pending & ~kind_take) | kind_raise;
-      events.valid <= (kind_take != '0);
+  logic [   EventKinds-1:0] kind_lost;
+  logic [KindLostWidth-1:0] kind_lost_count;
+
+  assign kind_take = kind_pending & (~kind_pending + EventKinds'(1));
+  assign kind_lost = kind_raise & kind_pending & ~kind_take;
+
+  always_comb begin
+    kind_lost_count = '0;
+    for (int kind = 0; kind < EventKinds; kind++) begin
+      kind_lost_count = kind_lost_count + KindLostWidth'(kind_lost[kind]);
     end
   end
 
-  // a raise while the kind still waits is merged into the waiting event
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      kind_pending   <= '0;
+      events.valid   <= 1'b0;
+      events.dropped <= '0;
+    end else begin
+      kind_pending   <= (kind_pending & ~kind_take) | kind_raise;
+      events.valid   <= (kind_take != '0);
+      events.dropped <= DroppedWidth'(kind_lost_count);
+    end
+  end
+
+  // a raise while the kind still waits is lost, and the waiting event stays
   always_ff @(posedge clk) begin
     for (int kind = 0; kind < EventKinds; kind++) begin
       if (!kind_pending[kind] || kind_take[kind]) begin

@@ -20,7 +20,6 @@ module akm_output_module
     akm_credit_if.om    credits[Ports],
     akm_ctrl_if.unit    control,
     akm_event_if.source events,
-    output logic        event_overflow,
     akm_reg_if.slave    regs
 );
 
@@ -128,14 +127,19 @@ module akm_output_module
       .credit (credits)
   );
 
+  // the buffer and the egress ports charge no cm and report no lost events
+  for (genvar source = Links; source < EventSources; source++) begin : g_plain_events
+    assign unit_events[source].dropped = '0;
+    assign unit_events[source].charge  = '0;
+  end
+
   akm_event_merge #(
       .Sources(EventSources)
   ) u_event_merge (
-      .clk     (clk),
-      .rst     (rst),
-      .sources (unit_events),
-      .merged  (events),
-      .overflow(event_overflow)
+      .clk    (clk),
+      .rst    (rst),
+      .sources(unit_events),
+      .merged (events)
   );
 
   akm_reg_fanout #(

@@ -149,6 +149,25 @@ package akm_pkg;
     logic [SlotWidth-1:0]          slot;
   } event_t;
 
+  // events lost in one cycle, and the masking charges of one cm in one cycle
+  localparam int DroppedWidth = 12;
+  localparam int ChargeWidth = 4;
+  localparam int LinkErrorKinds = 4;
+
+  typedef enum logic [1:0] {
+    LinkErrorCrc        = 2'd0,
+    LinkErrorSideband   = 2'd1,
+    LinkErrorLost       = 2'd2,
+    LinkErrorUnexpected = 2'd3
+  } link_error_e;
+
+  // link errors come from one receiver per cm and om, so they carry one kind
+  typedef struct packed {
+    link_error_e            link_kind;
+    logic [ChargeWidth-1:0] link;
+    logic [ChargeWidth-1:0] message;
+  } charge_t;
+
   // control broadcast from the register block and fault manager
   localparam int VoqLimitWidth = 10;
   localparam int IterationWidth = 2;

@@ -40,7 +40,6 @@ module akm_fabric
 
   logic rst;
   logic event_logged;
-  logic [EventLanes-1:0] event_overflow;
 
   // fault manager and register block
   logic [MaxModules-1:0] software_mask;
@@ -128,7 +127,6 @@ module akm_fabric
         .credits       (credit_bus),
         .control       (control),
         .events        (module_events[im]),
-        .event_overflow(event_overflow[im]),
         .regs          (unit_regs[im])
     );
   end
@@ -146,7 +144,6 @@ module akm_fabric
         .link_out      (cm_link[cm*K+:K]),
         .control       (control),
         .events        (module_events[K+cm]),
-        .event_overflow(event_overflow[K+cm]),
         .regs          (unit_regs[K+cm])
     );
   end
@@ -170,7 +167,6 @@ module akm_fabric
         .credits       (credit_bus[om*N+:N]),
         .control       (control),
         .events        (module_events[K+M+om]),
-        .event_overflow(event_overflow[K+M+om]),
         .regs          (unit_regs[K+M+om])
     );
   end
@@ -184,7 +180,6 @@ module akm_fabric
       .clk                 (clk),
       .rst                 (rst),
       .events              (module_events),
-      .overflow            (event_overflow),
       .regs                (unit_regs[RegSlaves-1]),
       .event_logged        (event_logged),
       .software_mask       (software_mask),
