@@ -28,13 +28,11 @@ Central arbiter
      - Scheduler enable, for the drained state, and mask changes.
    * - ``events``
      - ``akm_event_if.source``
-     - Parity and accept events of the CM, one per cycle.
+     - Parity and accept events of the CM, one per cycle, with the events
+       lost and the CM's masking charges of each cycle.
    * - ``regs``
      - ``akm_reg_if.slave``
      - Indirect space 7, pointers P_C(r,j).
-   * - ``event_overflow``
-     - output
-     - Pulses in a cycle in which an event of this CM was lost.
 
 The parameters are ``Modules`` (``K``), ``CentralIndex`` (``r``), ``Scheme`` and
 ``Location``, the event location of the CM.
@@ -120,8 +118,9 @@ it is compared with the grant sent on the same link.
 
 Any other accept raises EvAcceptMismatch. A regular grant that the IM does
 not accept (for example because the grant arrived with bad parity) is
-therefore reported as a mismatch, with detail bit 15 set. The fault manager
-counts these events towards the masking of CM(r).
+therefore reported as a mismatch, with detail bit 15 set. Each such grant is
+charged to CM(r) on ``events`` in the cycle after it is found, whether its
+event is lost or not.
 
 Events
 ~~~~~~
@@ -129,8 +128,8 @@ Events
 Each link has one holding register for its request event and one for its
 accept event, and ``akm_event_merge`` sends them out one per cycle. At most
 ``2K`` events arise per slot against 8 cycles of output, so with ``K = 8`` a
-CM that fails on most links every slot loses events. A lost event pulses
-``event_overflow``, which the fault manager counts.
+CM that fails on most links every slot loses events. The merge counts every
+lost event on ``events``, and the fault manager adds them up.
 
 .. list-table:: Event details of the CM
    :header-rows: 1

@@ -78,20 +78,29 @@ Event merge
    * - port
      - content
    * - ``sources[Sources]``
-     - ``akm_event_if.sink``, one event per source and cycle.
+     - ``akm_event_if.sink``, one event per source and cycle, with the
+       source's lost events (``dropped``) and masking charges (``charge``) of
+       the cycle.
    * - ``merged``
-     - ``akm_event_if.source``, registered, one event per cycle.
-   * - ``overflow``
-     - Registered pulse, one cycle after an event was lost.
+     - ``akm_event_if.source``, registered, one event per cycle, and the sums
+       of ``dropped`` and ``charge``.
 
-Every source has one holding register. An arriving event fills it, and a round
-robin over the full holding registers sends one event per cycle, starting after
-the last source served. An event that arrives while its holding register is
-full and not emptied in that cycle is lost, and ``overflow`` pulses once for
-the cycle, however many sources lost an event in it. An event leaves two cycles
-after it arrives when nothing competes, and at most ``Sources + 1`` cycles
-after it arrives in any case. The output payload is zero when ``valid`` is
-low.
+Every source has a queue of ``Depth`` events (1 in the modules, 2 in the
+fault manager). An arriving event joins its queue, and a round robin over the
+sources with a queued event sends the head of one per cycle, starting after
+the last source served. An event that arrives while its queue is full and
+not emptied in that cycle is lost. An event leaves two cycles after it
+arrives when nothing competes, and the head of a queue at most ``Sources``
+cycles after it reached the head. The output payload is zero when ``valid``
+is low.
+
+``merged.dropped`` is registered from the sum of the sources' ``dropped`` and
+the number of events the merge lost in the cycle, so every lost event is
+counted once. ``merged.charge`` is registered from the sums of the sources'
+charges per CM. The link charge of a CM comes from at most one source (its
+link receiver), whose kind is passed on, so ``link_kind`` is the or of the
+sources' kinds. Both reach the next stage exactly one cycle later, whatever
+happens to the events.
 
 Fault manager
 -------------
@@ -102,69 +111,71 @@ Fault manager
    * - port
      - content
    * - ``events[Sources]``
-     - One merged event lane per module.
-   * - ``overflow[Sources]``
-     - The overflow pulse of each module's event merge.
+     - One event lane per module, each from the module's event merge.
    * - ``regs``
      - ``akm_reg_if.slave``, indirect spaces 8 and 9.
    * - ``event_logged``
-     - Pulses once for every cycle in which events are taken into the log
-       stage, stored or not.
+     - Pulses once for every cycle in which events reach the log, stored or
+       not.
+   * - ``log_overflowed``
+     - Pulses once for every cycle in which an event was lost before the log
+       or at the log.
    * - mask, threshold and resync ports
      - To and from the register block, as listed there.
 
 The lanes are the IMs (0 to ``K-1``), the CMs (``K`` to ``K+M-1``) and the
 OMs (``K+M`` to ``2K+M-1``), in the order in which the top level connects
-them. Link events are taken from the OM lanes, bad grants and resync
-timeouts and credit errors from the IM lanes and accept mismatches from the
-CM lanes.
+them. Link events are taken from the OM lanes, resync timeouts and credit
+errors from the IM lanes. The masking charges are taken from every lane.
+``akm_fault_masking`` holds the masking counts, the link error counts, the
+crossings and the mask broadcast.
 
-The class counters look at all lanes directly, before the manager's own merge,
+The class counters look at all lanes directly, before the manager's merges,
 so several events of one class in one cycle all count. The number of matching
 lanes per class is registered and added to the 32-bit counter in the next
-cycle. The event overflow class adds one for every lane overflow pulse and one
-for an overflow of the manager's own merge.
+cycle. The event overflow class adds the lost events that both merges report
+(their own and those of every lane), registered in the same way.
 
-The error log is a ring of 32 entries in flops, filled from the manager's merge
-of all lanes and from the manager's own threshold events. Each entry holds the
-slot stamp, code, location and detail of its event. The ring has a first index
-and a count. Up to two events are written per cycle, the merged event at the
-first index plus the count and the manager's own event after it, each while
-the count is below 32. An event that finds the log full increments
-LOG_OVERFLOW and pulses ``log_overflowed``. LOG_POP moves the first index and
-lowers the count. A read of entry ``e`` selects the ring entry at the first
-index plus ``e``.
+Two merges of queue depth 2 take the lanes: one the IMs and the first
+``K/2`` OMs, the other the CMs, the remaining OMs and the manager's own
+threshold events. The error log is a ring of 64 entries in flops. In each
+cycle the first merge's event is written at the first index plus the count
+and the second merge's event after it, each while the count is below 64.
+An event that finds the log full increments LOG_OVERFLOW. LOG_POP moves the
+first index and lowers the count. A read of entry ``e`` selects the ring
+entry at the first index plus ``e``.
 
-The slot stamp is carried in the event from the unit that detected it. Without
-contention an event is written to the log two cycles after it reaches the
-manager, and the module's own merge adds two cycles before that. Each merge
-adds up to one more cycle per competing source when several events arrive
-together.
+The slot stamp is carried in the event from the unit that detected it.
+Without contention an event is written to the log two cycles after it
+reaches the manager, and the module's own merge adds two cycles before that.
 
 Link error counts
 ~~~~~~~~~~~~~~~~~
 
-Each OM lane is decoded in the cycle an event arrives, and a link event of CM
-``r`` (location bits 5:3) is registered with its kind. In the next cycle the
-counter LC(r,j) of that kind is incremented through one incrementer per OM,
-because an OM lane carries at most one event per cycle. The counters are
-32 bits and wrap.
+The link charges of each OM lane are registered per CM with their kind. In
+the next cycle the counter of LC(r,j) of that kind adds the charge through one
+adder per link, because a link receiver raises one kind per cycle. The
+counters are 32 bits and wrap.
 
 Masking
 ~~~~~~~
 
-The charges of each CM are counted over all lanes in the cycle they arrive,
+The charges of each CM are added over all lanes in the cycle they arrive,
 registered, and added to its 16-bit saturating masking count in the next
-cycle. A count at or above a non-zero LINK_THRESHOLD sets the CM's crossed
-flag and queues a crossing. One crossing is decided per cycle, lowest CM
-first, against the automatic masks of the previous decisions, and its event
-and interrupt pulse are registered. The effective mask is the software mask
-or the automatic mask, limited to the ``M`` CMs of the build. A register
-holds the last broadcast value, which drives ``mask_value``. When the
-effective mask differs from it and no mask has been sent in the current slot,
-``mask_update`` is raised for one cycle with the new value. A CM whose
-effective bit fell in the previous cycle has its masking count, crossed flag,
-queued crossing and link error counts cleared.
+cycle, which is the cycle ``c + 4`` of the fault description. A count at or
+above a non-zero LINK_THRESHOLD crosses in that cycle unless the CM has
+crossed already. Crossings wait in a pending set, and one is decided per
+cycle, lowest CM first, against the automatic masks of the previous
+decisions. Its event and interrupt pulse are registered. The effective mask
+is the software mask or the automatic mask, limited to the ``M`` CMs of the
+build. A register holds the last broadcast value, which drives
+``mask_value``. When the effective mask differs from it, ``mask_update`` is
+raised in the next cycle with the new value, unless a broadcast was raised
+earlier in the slot of that next cycle. A change seen in the last cycle of a
+slot is therefore always broadcast in cycle 0 of the next slot, and that
+broadcast counts as the slot's one. A CM whose effective bit falls has its
+masking count, crossing, pending crossing and link error counts cleared in
+that cycle, and the charges registered in that cycle are not added.
 
 Resync requests
 ~~~~~~~~~~~~~~~

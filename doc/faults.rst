@@ -258,8 +258,8 @@ Error log
 
 Every event carries the slot in which it was detected, stamped by the unit
 that detected it. Each unit hands its events to the event merge of its
-module, the merges of all modules feed the fault manager's own merge, and
-that merge writes up to two events per cycle into the error log. The log
+module, the merges of all modules feed the two merges of the fault manager,
+and each of those writes up to one event per cycle into the error log. The log
 holds 64 entries with slot, code, location and detail, in the order in which
 the events reach it, which need not be the order of their slot stamps.
 Software reads and releases them through the registers.
@@ -337,12 +337,14 @@ holds 64.
 
 On the way, only the receivers of LC(r,j) raise events, at most two per data
 slot each, one at a time. Each OM merge passes them on as they come, because
-no other unit of the OM raises events in this case. The fault manager
-gets from each OM at most one lost and one notice event per data slot, at
-most 8 + 4 events in any cycle together with its own event, and writes two
-per cycle, so every backlog is written within 7 cycles, before the lost
-events of the next data slot arrive. No module therefore holds more than two
-events in the fault manager's merge, which is its depth.
+no other unit of the OM raises events in this case. The fault manager takes
+the lanes in two merges, each with half of the OMs and each writing one
+event per cycle. A merge gets at most one lost and one notice event per OM
+and data slot, and at most 8 per data slot in all, because each claim adds
+at most one event. It therefore writes the events of each data slot within
+the 8 cycles before those of the next, apart from one cycle taken once by
+the fault manager's own event, and no OM has more than two events waiting in
+its queue of the merge, which is the queue depth.
 
 Bursts beyond this case, such as a stream of discards at every ingress port
 or cells that arrive damaged or at the wrong OM, can lose events. Each such

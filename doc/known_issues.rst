@@ -90,17 +90,16 @@ Not built or not run
 Weaknesses
 ----------
 
-* The error log keeps 32 unread entries. Under a burst of events, such as
-  VOQ limit drops of a hot port or many lost cells after a CM failure, later
-  events only raise the overflow count, so not every lost cell has a log
-  entry unless software reads the log in time.
-* The merge of several units' events into one lane counts cycles with a lost
-  event, not lost events, in its overflow count.
-* A second grant error from a link whose first is still waiting in the VOQ
-  manager's event queue is merged into it, which undercounts the grant
-  faults that count towards masking a CM.
-* An ingress port holds two events. A stream of discards in almost every
-  cycle loses events, although the counters count every discard.
+* The error log and its merge path hold the events of one failed CM until
+  its mask takes effect. A larger burst, such as VOQ limit drops at many
+  ports or a stream of discards at an ingress port, loses events. Each lost
+  event is counted, but it has no log entry.
+* The cell buffer reports one event per cycle and loses the others of that
+  cycle without counting them. Its own counters count every error.
+* Resynchronizations started by ``EvCreditParity``, ``EvResyncTimeout`` and
+  ``EvLinkUnexpected`` are requested by the events themselves. An event lost
+  on the way starts no resynchronization, so a dropped credit message then
+  leaves its pair one credit short.
 * A blind mutation run of the dispatch matcher's unit testbench left seven
   survivors, six of them ``<`` changed to ``<=`` in pointer comparisons. They
   have not been examined for equivalence.
