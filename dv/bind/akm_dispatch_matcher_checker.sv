@@ -43,7 +43,12 @@ module akm_dispatch_matcher_checker
     input logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_pointer,
     input logic [Links-1:0][LinkPointerWidth-1:0] link_standby,
     input logic [Queues-1:0][LinkIndexWidth-1:0] voq_standby,
-    input logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_standby
+    input logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_standby,
+
+    input logic [ Links-1:0]                      grant_valid,
+    input logic [ Links-1:0][QueueIndexWidth-1:0] grant_index,
+    input logic [Queues-1:0][          Links-1:0] voq_grant,
+    input logic [Queues-1:0][          Links-1:0] accept
 );
 
   localparam logic [SlotCycleWidth-1:0] LastCycle = SlotCycleWidth'(LastSlotCycle);
@@ -321,6 +326,119 @@ module akm_dispatch_matcher_checker
   assert property (rsp_valid && !request_second.write && second_index_ok |->
       rsp_rdata == read_expected);
 
+  // the first grant and accept of a slot follow the pointers of its set
+  logic [Links-1:0] first_grant_valid;
+  logic [Links-1:0][QueueIndexWidth-1:0] first_grant_index;
+  logic [Queues-1:0][Links-1:0] first_accept;
+
+  always_comb begin
+    int group;
+    int member;
+    int candidate;
+
+    first_grant_valid = '0;
+    first_grant_index = '0;
+    for (int r = 0; r < Links; r++) begin
+      if (MasterSlave) begin
+        group = -1;
+        for (int step = 0; step < Modules; step++) begin
+          candidate = (int'(link_pointer[r]) + step) % Modules;
+          for (int h = 0; h < Ports; h++) begin
+            if (group < 0 && eligible[h*Modules+candidate]) group = candidate;
+          end
+        end
+        if (group >= 0 && link_enable[r]) begin
+          member = -1;
+          for (int step = 0; step < Ports; step++) begin
+            candidate = (int'(slave_pointer[group][r]) + step) % Ports;
+            if (member < 0 && eligible[candidate*Modules+group]) member = candidate;
+          end
+          first_grant_valid[r] = 1'b1;
+          first_grant_index[r] = QueueIndexWidth'(member * Modules + group);
+        end
+      end else begin
+        for (int step = 0; step < Queues; step++) begin
+          candidate = (int'(link_pointer[r]) + step) % Queues;
+          if (!first_grant_valid[r] && link_enable[r] && eligible[candidate]) begin
+            first_grant_valid[r] = 1'b1;
+            first_grant_index[r] = QueueIndexWidth'(candidate);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    int candidate;
+
+    first_accept = '0;
+    for (int v = 0; v < Queues; v++) begin
+      for (int step = 0; step < Links; step++) begin
+        candidate = (int'(voq_pointer[v]) + step) % Links;
+        if (first_accept[v] == '0 && voq_grant[v][candidate]) first_accept[v][candidate] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < Links; r++) begin : g_first_grant
+    a_first_grant :
+    assert property (slot_cycle == '0 |-> grant_valid[r] == first_grant_valid[r]
+        && (!first_grant_valid[r] || grant_index[r] == first_grant_index[r]));
+  end
+
+  a_first_accept :
+  assert property (slot_cycle == SlotCycleWidth'(1) |-> accept == first_accept);
+
+  // progress: while every phase-1 match is granted in phase 2, no CM is masked and no pointer is
+  // written, a VOQ eligible in a slot is missed at most Links * (Queues - 2) + 1 slots of each
+  // parity in a row
+  localparam int MissBound = 2 * (Links * (Queues - 2) + 1);
+
+  logic [Links-1:0] match_last;
+  logic [Links-1:0][VoqWidth-1:0] match_voq_last;
+  logic phase2_complete;
+  logic [Queues-1:0] matched_now;
+  int miss_count[Queues];
+
+  always_comb begin
+    phase2_complete = (grant_ok == match_last);
+    for (int r = 0; r < Links; r++) begin
+      if (match_last[r] && grant_voq[r] != match_voq_last[r]) phase2_complete = 1'b0;
+    end
+    matched_now = '0;
+    for (int r = 0; r < Links; r++) begin
+      if (match_valid[r] && int'(match_voq[r]) < Queues) begin
+        matched_now[QueueIndexWidth'(match_voq[r])] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      match_last     <= '0;
+      match_voq_last <= '0;
+      for (int v = 0; v < Queues; v++) miss_count[v] <= 0;
+    end else if (slot_cycle == LastCycle) begin
+      match_last     <= match_valid;
+      match_voq_last <= match_voq;
+      for (int v = 0; v < Queues; v++) begin
+        if (!phase2_complete || link_enable != '1 || write_taken || matched_now[v]
+            || !eligible[v]) begin
+          miss_count[v] <= 0;
+        end else begin
+          miss_count[v] <= miss_count[v] + 1;
+        end
+      end
+    end else if (write_taken) begin
+      for (int v = 0; v < Queues; v++) miss_count[v] <= 0;
+    end
+  end
+
+  for (genvar v = 0; v < Queues; v++) begin : g_progress
+    a_progress :
+    assert property (miss_count[v] <= MissBound);
+  end
+
   // reported grants name distinct VOQs inside the IM
   for (genvar r = 0; r < Links; r++) begin : g_grant
     a_grant_voq_range :
@@ -403,5 +521,9 @@ bind akm_dispatch_matcher akm_dispatch_matcher_checker #(
     .slave_pointer(slave_pointer),
     .link_standby (u_pointers.link_standby),
     .voq_standby  (u_pointers.voq_standby),
-    .slave_standby(u_pointers.slave_standby)
+    .slave_standby(u_pointers.slave_standby),
+    .grant_valid  (grant_valid),
+    .grant_index  (grant_index),
+    .voq_grant    (voq_grant_q),
+    .accept       (accept)
 );
