@@ -200,7 +200,8 @@ module akm_cell_buffer_checker
 
   assert property (@(posedge clk) disable iff (rst)
       !rst && read_request_model && int'(read_queue_model) < Queues
-      && model_size[read_queue_model] != '0 && !(OutputMode && start_valid) |-> read_ok)
+      && model_size[read_queue_model] != '0
+      && !(OutputMode && start_valid && free_empty[~head_cell[RowWidth]]) |-> read_ok)
   else $error("request for non-empty queue %0d not served", read_queue_model);
 
   // allocation and freeing

@@ -1,16 +1,19 @@
 module akm_cell_buffer_formal
   import akm_pkg::*;
 #(
-    parameter  int Writers    = 2,
-    parameter  int Readers    = 2,
-    parameter  int Queues     = 2,
-    parameter  int Capacity   = 4,
-    parameter  int TagWidth   = 2,
-    localparam int QueueWidth = (Queues > 1) ? $clog2(Queues) : 1,
-    localparam int RowWidth   = $clog2(Capacity / 2),
-    localparam int CellWidth  = RowWidth + 1,
-    localparam int CountWidth = $clog2(Capacity + 1),
-    localparam int SumWidth   = $clog2(2 * Capacity + Readers + 1)
+    parameter  int Writers           = 2,
+    parameter  int Readers           = 2,
+    parameter  int Queues            = 2,
+    parameter  int Capacity          = 4,
+    parameter  int TagWidth          = 2,
+    parameter  bit OutputMode        = 1'b0,
+    parameter  int WriterPhaseOffset = 0,
+    parameter  int ReaderPhaseOffset = 0,
+    localparam int QueueWidth        = (Queues > 1) ? $clog2(Queues) : 1,
+    localparam int RowWidth          = $clog2(Capacity / 2),
+    localparam int CellWidth         = RowWidth + 1,
+    localparam int CountWidth        = $clog2(Capacity + 1),
+    localparam int SumWidth          = $clog2(2 * Capacity + Readers + 1)
 ) (
     input logic                    clk,
     input logic                    rst,
@@ -46,6 +49,7 @@ module akm_cell_buffer_formal
   logic [Readers-1:0] rd_grant;
   logic [Readers-1:0] out_valid;
   logic [Readers-1:0] out_first;
+  logic [Readers-1:0] out_last;
   logic [TagWidth-1:0] out_tag[Readers];
 
   for (genvar writer = 0; writer < Writers; writer++) begin : gen_writer_port
@@ -65,6 +69,7 @@ module akm_cell_buffer_formal
     assign rd_grant[reader]          = read_port[reader].grant;
     assign out_valid[reader]         = read_port[reader].valid;
     assign out_first[reader]         = read_port[reader].first;
+    assign out_last[reader]          = read_port[reader].last;
     assign out_tag[reader]           = read_port[reader].tag;
   end
 
@@ -74,12 +79,14 @@ module akm_cell_buffer_formal
   assign regs.req_wdata = req_wdata;
 
   akm_cell_buffer #(
-      .Writers   (Writers),
-      .Readers   (Readers),
-      .Queues    (Queues),
-      .Capacity  (Capacity),
-      .TagWidth  (TagWidth),
-      .OutputMode(1'b0)
+      .Writers          (Writers),
+      .Readers          (Readers),
+      .Queues           (Queues),
+      .Capacity         (Capacity),
+      .TagWidth         (TagWidth),
+      .OutputMode       (OutputMode),
+      .WriterPhaseOffset(WriterPhaseOffset),
+      .ReaderPhaseOffset(ReaderPhaseOffset)
   ) dut (
       .clk       (clk),
       .rst       (rst),
@@ -152,20 +159,43 @@ module akm_cell_buffer_formal
     end
   end
 
+  // cells started and not yet sent, which is what credits count in the om
+  logic [CountWidth-1:0] outstanding;
+  logic [CountWidth-1:0] sent_count;
+
+  always_comb begin
+    sent_count = '0;
+    for (int reader = 0; reader < Readers; reader++) begin
+      sent_count += CountWidth'(out_valid[reader] && out_last[reader]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) outstanding <= '0;
+    else outstanding <= outstanding + CountWidth'(starting != '0) - sent_count;
+  end
+
   // driver rules
+
   always_comb begin
     for (int writer = 0; writer < Writers; writer++) begin
       if (rst) assume (!wr_valid[writer] && !wr_reserve[writer]);
-      if (wr_reserve[writer]) assume (reserve_ready[writer]);
-      if (wr_reserve[writer]) assume (!pending[writer] || starting[writer]);
-      if (starting[writer]) assume (dut.wr_at_start[writer] && pending[writer]);
       if (wr_valid[writer] && !wr_first[writer]) begin
         assume (in_cell[writer] && !dut.wr_at_start[writer]);
       end
       if (in_cell[writer] && !dut.wr_at_start[writer]) assume (wr_valid[writer]);
+      if (OutputMode) begin
+        assume (!wr_reserve[writer]);
+        if (starting[writer]) assume (dut.wr_at_start[writer] && outstanding < Capacity);
+      end else begin
+        if (wr_reserve[writer]) assume (reserve_ready[writer]);
+        if (wr_reserve[writer]) assume (!pending[writer] || starting[writer]);
+        if (starting[writer]) assume (dut.wr_at_start[writer] && pending[writer]);
+      end
     end
     for (int reader = 0; reader < Readers; reader++) begin
-      if (rd_request[reader]) assume (dut.rd_at_start[reader] && occupancy[rd_queue[reader]] != 0);
+      if (rd_request[reader]) assume (dut.rd_at_start[reader]);
+      if (rd_request[reader] && !OutputMode) assume (occupancy[rd_queue[reader]] != 0);
     end
   end
 
@@ -184,6 +214,28 @@ module akm_cell_buffer_formal
     if (reset_seen && !rst) begin
       assert (cell_sum == SumWidth'(Capacity));
       assert (!dut.start_valid || dut.alloc_ok);
+    end
+  end
+
+  // single-port banks and the reader skip
+  logic [QueueWidth-1:0] request_queue;
+
+  always_comb begin
+    request_queue = '0;
+    for (int reader = 0; reader < Readers; reader++) begin
+      if (dut.rd_at_start[reader]) request_queue = rd_queue[reader];
+    end
+  end
+
+  always_comb begin
+    if (reset_seen && !rst) begin
+      assert ((dut.bank_write & dut.bank_read) == '0);
+      for (int reader = 0; reader < Readers; reader++) begin
+        if (rd_grant[reader]) assert (occupancy[rd_queue[reader]] != 0);
+      end
+      if (dut.head_request && occupancy[request_queue] != 0 && !dut.read_ok) begin
+        assert (OutputMode && dut.start_valid && dut.free_empty[~dut.head_lane]);
+      end
     end
   end
 
@@ -286,6 +338,7 @@ module akm_cell_buffer_formal
       cover (bypass_pop[0]);
       cover (read_place_push[0]);
       cover (dut.u_lists.pending && dut.dequeue && dut.head_queue == dut.u_lists.pending_queue);
+      if (OutputMode) cover (dut.head_request && dut.head_valid && !dut.read_ok);
     end
   end
 
