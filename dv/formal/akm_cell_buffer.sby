@@ -9,6 +9,7 @@ om_bmc om bmc
 om_cover om cover
 
 [options]
+timeout 900
 bmc: mode bmc
 cover: mode cover
 im: depth 32

@@ -1,4 +1,4 @@
-# Two IMs, two ports and two links without resynchronization. The wrapper
+# Two IMs, one egress port and two links without resynchronization. The wrapper
 # models each pair from the IM side and proves that credits held, cells on
 # the way, cells in the OM and credits owed by the OM add up to 8.
 [tasks]
@@ -6,6 +6,7 @@ prove
 cover
 
 [options]
+timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 40

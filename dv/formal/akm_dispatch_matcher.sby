@@ -12,6 +12,7 @@ crrd_cover crrd cover
 cmsd_cover cmsd cover
 
 [options]
+timeout 900
 sep: mode prove
 prog: mode prove
 cover: mode cover

@@ -11,6 +11,7 @@ width8
 width64
 
 [options]
+timeout 900
 mode prove
 
 # At width 64 yices returns a counterexample that cannot happen: its own
