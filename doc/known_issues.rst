@@ -79,8 +79,9 @@ Not built or not run
   yet. A partial run of 24 cell buffer rows gave 95.4% of lines and branches
   of the buffer's files. Coverage is not part of ``make ci``.
 * The unbounded proof of the cell buffer did not finish (``make formal``
-  proves it to a depth of 32 cycles). The output-module mode of the buffer
-  has no proof.
+  proves the input-module mode to a depth of 32 cycles and the
+  output-module mode to 26). Per-VOQ order from admission to dispatch and
+  the credit invariant with the IM side have no proof.
 * The reset test with an access in the first cycle after reset runs for the
   CRRD build only, at ``N = M = K = 4``.
 * A remask test (mask, unmask and mask the same CM again) does not exist.

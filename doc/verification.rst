@@ -1200,7 +1200,9 @@ Formal proofs
 wrapper instantiates one unit at a small size, drives its ports from free
 inputs under assumptions that keep to the port rules of the unit, and states
 its properties as immediate assertions, which is the form that the proof
-front end reads. A failed, undecided or timed-out task fails the target.
+front end reads. Every task has a time limit of 15 minutes. A failed,
+undecided or timed-out task fails the target, and so does a cover task that
+leaves a cover statement unreached.
 
 .. list-table::
    :header-rows: 1
@@ -1209,63 +1211,250 @@ front end reads. A failed, undecided or timed-out task fails the target.
      - properties
      - engine and depth
      - result
-   * - ``akm_rr_arbiter``, ``Width`` of 1, 2, 3, 5 and 8
+   * - ``akm_rr_arbiter``, ``Width`` of 1, 2, 3, 5, 8 and 64
      - The grant is one-hot or zero, ``grant_valid`` is set exactly when
        some request is, no grant without its request, ``grant_index``
        names the granted bit, and the grant equals the first request at or
        after ``pointer``, wrapping once. A pointer at or past ``Width`` wraps
        to 0.
-     - ``smtbmc yices``, unbounded (the arbiter has no state, so the
-       induction step closes at once)
+     - ``smtbmc``, unbounded (the arbiter has no state, so the induction
+       step closes at once)
      - proved for every width
-   * - ``akm_cell_buffer``, IM mode, ``Writers = Readers = 2``,
-       ``Queues = 2``, ``Capacity = 4``, ``TagWidth = 2``, flop banks
+   * - ``akm_cell_buffer``, IM mode (tasks ``im_bmc``, ``im_cover``),
+       ``Writers = Readers = 2``, ``Queues = 2``, ``Capacity = 4``,
+       ``TagWidth = 2``, flop banks
      - Conservation: free rows of both lanes, queued cells and cells in
-       transfer sum to ``Capacity``. Every started cell is allocated. A
-       tracked cell, chosen freely and held for the whole trace, only moves
-       from free to queued to in transfer and back to free, and its
-       ownership bit is set exactly while it is not free. It leaves its
-       queue at the dequeue count that equals its position at enqueue, the
-       cell dequeued at that count is the tracked cell, and its tag comes
-       back with its first beat two cycles after the read.
+       transfer sum to ``Capacity``. Every started cell is allocated. No
+       bank is written and read in one cycle. A reader is granted only a
+       queue that holds a cell, and a request for a queue that holds a cell
+       is served. A tracked cell, chosen freely and held for the whole
+       trace, only moves from free to queued to in transfer and back to
+       free, and its ownership bit is set exactly while it is not free. It
+       leaves its queue at the dequeue count that equals its position at
+       enqueue, the cell dequeued at that count is the tracked cell, and its
+       tag comes back with its first beat two cycles after the read.
      - ``abc bmc3``, bounded to 32 cycles (4 slots) from reset
      - passed to depth 32
+   * - ``akm_cell_buffer``, OM mode (tasks ``om_bmc``, ``om_cover``), the
+       same size with ``WriterPhaseOffset = 7``
+     - The properties of the IM mode, where a request for a queue that holds
+       a cell may be skipped only when a cell starts in the same cycle and
+       the lane that the writer would be forced into has no free row.
+     - ``abc bmc3``, bounded to 26 cycles from reset
+     - passed to depth 26
+   * - ``akm_dispatch_matcher`` with its pointer store, CRRD and CMSD
+       (tasks ``crrd_sep``, ``cmsd_sep``), ``Modules = Ports = Links = 2``
+     - Pointer-set separation. The wrapper keeps its own slot count and a
+       reference copy of both pointer sets, indexed by matching parity. At
+       the boundary that ends slot ``s`` it moves set ``(s-1) mod 2`` by the
+       phase-2 grants, and an accepted pointer write moves the set that the
+       write names. In every cycle of slot ``s`` the pointers that phase 1
+       reads equal reference set ``s mod 2`` and the standby registers equal the other
+       set. The iteration-0 grant of every link and the accept of every VOQ
+       equal the round-robin choice on reference set ``s mod 2``.
+     - ``abc pdr``, unbounded
+     - proved
+   * - ``akm_dispatch_matcher``, CRRD and CMSD (tasks ``crrd_prog``,
+       ``cmsd_prog``), the same size
+     - Progress. A VOQ that is eligible through a whole slot is not missed
+       in more than 2 × (``Links`` × (``Queues`` - 2) + 1) such slots in a
+       row, 10 at this size.
+     - ``abc pdr``, unbounded
+     - proved
+   * - ``akm_dispatch_matcher`` (tasks ``crrd_cover``, ``cmsd_cover``)
+     - A pointer write is taken at a slot boundary, and a write to the
+       standby set is taken while grants arrive.
+     - ``smtbmc``, 40 cycles
+     - reached
+   * - ``akm_credit_return`` (tasks ``prove``, ``cover``), ``Modules = 2``,
+       ``Ports = 1``, ``Links = 2``, no resynchronization
+     - Credit conservation of every pair through the OM. The wrapper models
+       each pair as its IM sees it: credits held, cells sent and not yet
+       arrived or lost, and cells in the OM. Those three plus the credits
+       that the OM owes (``pending_count`` and a credit message on the bus)
+       always equal 8, ``pair_occupancy`` equals the modelled cells in the
+       OM, and no reply is sent. The cover task fills a pair to 8 cells and
+       sees a message carry more than one credit.
+     - ``abc pdr``, unbounded (cover 40 cycles)
+     - proved
 
-The cell buffer wrapper starts from reset and assumes the IM port rules of
-the cell buffer description: a reservation only with ``reserve_ready`` and
-at most one held per writer, a cell start only at the writer's beat-0 cycle
-with a reservation held, 8 consecutive beats per cell, and a read request
-only at the reader's beat-0 cycle for a queue that holds a cell. Reset may be
-asserted again at any cycle. Beat data, bad marks, tags and register requests
-are free. The data path does not reach any property, so the banks and the
-SECDED logic drop out of the model. At this size the first cell can start in
-slot 1 and is freed late in slot 2, so 32 cycles reach the first reuse of a
-row but not a full buffer turning over many times. An unbounded proof of the
-same wrapper with ``abc pdr`` was still open at frame 19 after about 23 minutes and
-was stopped, so it is not part of the target. The OM mode (reader skip) has
-no proof.
+The cell buffer wrapper starts from reset and assumes the port rules of the
+cell buffer description: a cell start only at the writer's beat-0 cycle, 8
+consecutive beats per cell, and a read request only at the reader's beat-0
+cycle. In the IM mode it also assumes a reservation only with
+``reserve_ready`` and at most one held per writer, a cell start only with a
+reservation held, and a read request only for a queue that holds a cell. In
+the OM mode there are no reservations, a read request may name any queue,
+and a cell starts only while fewer than ``Capacity`` cells have started
+without their last beat having left a reader, which is what the pair credits
+guarantee. Reset may be asserted again at any cycle. Beat data, bad marks,
+tags and register requests are free. The data path does not reach any
+property, so the banks and the SECDED logic drop out of the model. The OM
+phases put writers at phases 7 and 0 and readers at 0 and 1, so one writer
+and reader are paired, one of each is unpaired, and a writer can start in
+the cycle in which a reader frees a row.
+
+At this size the first cell can start in slot 1 and is freed late in slot 2,
+so 32 cycles reach the first reuse of a row but not a full buffer turning
+over many times. The OM task is bounded at 26 cycles because the next frame
+alone took about 4 minutes. Within 26 cycles the OM cover task reaches a
+skipped read (step 17), a dequeue of a queue whose next head is still
+pending (step 18), and the free-list handover of both lanes, the bypass
+register and a push to the place being read (by step 24). An unbounded proof
+of the IM wrapper with ``abc pdr`` was still open at frame 19 after about 23
+minutes and was stopped, so it is not part of the target.
+
+The matcher wrapper drives the eligibility, link enables, iteration count,
+phase-2 grants and pointer requests freely. The separation tasks only assume
+that a phase-2 grant names a VOQ of the module and that no two links report
+a grant for the same VOQ. The progress tasks also assume that reset is
+applied once, no pointer request is made, no CM is masked, and every
+phase-1 match is granted in phase 2 in the next slot (``grant_ok`` and
+``grant_voq`` repeat the previous slot's ``match_valid`` and ``match_voq``).
+Without the last assumption a VOQ can starve, since a lost phase 2 leaves the
+pointer that chose the losing VOQ where it was.
+
+The progress bound follows from the round-robin rules. Matchings of one
+parity read and move only their own set, so each parity behaves as a matcher
+whose pointers are updated before its next matching. Let v be the watched
+VOQ. For CRRD take the distance d(r) = (v - P_L(r)) mod ``Queues`` of each
+link pointer. For CMSD, with v in group j as member h, take
+d(r) = ``Modules`` × ((h - P_S(j,r)) mod ``Ports``) + ((j - P_M(r)) mod
+``Modules``). While v is available every requesting link grants within its
+distance of v, so no pointer moves past v. If v is not matched, iteration 0
+still matches at least one link, because every link grants and every
+granted VOQ accepts. That link's distance falls by at least 1, since the
+pointer moves one past the matched VOQ, and a CMSD master pointer that
+wraps past j is paid for by a slave pointer that moves closer to h. No
+distance is 0 while v is missed, and the sum over the links starts at most
+``Links`` × (``Queues`` - 1). So v is missed in at most
+``Links`` × (``Queues`` - 2) + 1 slots of each parity in a row. The bound is
+not tight. On copies of the wrapper with smaller bounds, the longest run of
+misses at this size was found to be 6 for CRRD (6 proved, 5 fails) and 8 for
+CMSD (8 proved, 7 fails).
+
+The credit return wrapper sends a cell of a pair only while the modelled IM
+holds a credit, reports an arrival or a loss only for a cell on its way, and
+frees only a cell in the OM. Several links can report arrivals and losses of
+one pair in the same cycle. The IM side, the CM links and the egress port
+are not in the model, so the proof covers the OM's share of the credit
+invariant only. The resynchronization is left out, and the invariant does
+not hold during one.
+
+Each proof was shown to fail on a copy of the tree with one line of the RTL
+changed. For the progress tasks the separation assertions were also removed
+from the copy of the wrapper, so that the progress assertion alone had to
+catch the change.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+
+   * - task
+     - change
+     - failing property and step
+   * - ``im_bmc``
+     - ``alloc_lane`` takes ``head_lane`` instead of ``~head_lane`` when the
+       paired reader reads
+     - a bank written and read in one cycle, step 9
+   * - ``om_bmc``
+     - the reader skip removed from ``read_ok``
+     - a started cell not allocated, step 17
+   * - ``om_bmc``
+     - every read skipped when a cell starts
+     - a request for a queue that holds a cell skipped with a free lane,
+       step 9
+   * - ``om_bmc``
+     - ``head_valid`` removed from ``read_ok``
+     - a reader granted an empty queue, step 1
+   * - ``crrd_sep``
+     - ``link_moved`` starts from the active set instead of the standby set
+     - the standby set differs from its reference, step 17
+   * - ``crrd_sep``
+     - ``write_active`` ignores ``slot_last``
+     - the active set differs from its reference after a write at a
+       boundary, step 33
+   * - ``cmsd_sep``
+     - ``slave_moved`` starts from the active set
+     - the slave pointers differ from their reference, step 17
+   * - ``crrd_prog``
+     - the link pointer moves to the granted VOQ, not one past it
+     - the miss count passes 10, step 137
+   * - ``cmsd_prog``
+     - the slave pointer stays on the granted member
+     - the miss count passes 10, step 161
+   * - ``credit_return`` ``prove``
+     - a pair's pending credits are cleared, not set to this cycle's
+       returns, when a message is sent
+     - the pair sum differs from 8, step 4
+   * - ``credit_return`` ``prove``
+     - a lost cell adds no credit
+     - the pair sum differs from 8, step 3
 
 Each property also has a concurrent form that runs in simulation.
 ``akm_rr_arbiter_checker`` (``dv/bind``) binds itself to every
 ``akm_rr_arbiter`` and asserts the five arbiter properties. The arbiter has
 no clock, so the checker samples on every change of its inputs or grant and
-checks the values that had settled before the change. With the checker added
-to the file list, the random tests of the dispatch matcher testbench passed
-in the simulator for CRRD and CMSD. For the cell buffer,
-``akm_cell_buffer_checker`` already asserts conservation, FIFO order against
-its own queue model, the ownership of every allocated, freed and read cell,
-and the allocation of every started cell. The returned tag has no concurrent
-form.
+checks the values that had settled before the change.
+``akm_cell_buffer_checker`` asserts conservation, FIFO order against its own
+queue model, the ownership of every allocated, freed and read cell, the
+allocation of every started cell, bank conflicts, grants of empty queues,
+and that a request for a queue that holds a cell is served unless the OM
+reader skip applies. The returned tag has no concurrent form.
+``akm_dispatch_matcher_checker`` asserts the pointer-set separation from its
+own copy of both sets (``a_phase1_set``, ``a_link_pointer_moves``,
+``a_voq_pointer_moves``, ``a_slave_pointer_moves``), the iteration-0 grant
+and accept on the set of the slot (``a_first_grant``, ``a_first_accept``),
+and the progress bound for every VOQ (``a_progress``). In simulation the
+progress assumptions are not imposed, so its miss counts restart whenever a
+phase-1 match is not granted in phase 2, a link is disabled or a pointer
+write is taken. ``akm_credit_return_checker`` counts the freed and lost cells
+of each pair as owed until a credit message carries them, folds them into
+the reply at a snapshot, and asserts that the count equals the pending
+credits plus the message on the bus (``a_credits_owed``) and that the pair
+occupancy follows arrivals and frees (``a_occupancy_model``). The whole
+credit invariant, with the IM side, is asserted by the fabric checker.
 
-.. list-table:: Run time of ``make formal`` on 8 cores shared with other jobs
+With the changed checkers the 30 rows of the ``matcher`` group, the 37 rows
+of the ``buffer`` group, ``top_uniform_crrd``, ``fault_resync_race``,
+``fault_resync_parity``, ``fault_r5_idle`` and ``fault_mask_in_flight``
+passed. On copies of the tree, ``a_first_grant`` fired when the CRRD link
+arbiters were given pointer 0, ``a_first_accept`` fired when the VOQ
+arbiters were, ``a_progress`` fired when its bound was set to 2 in a copy
+of the checker, the served-request assertion of the buffer checker fired in
+the ``buffer_om_full_rate`` row when every read was skipped while a cell
+started, and ``a_credits_owed`` fired in ``fault_resync_race`` when pending
+credits were cleared on a send.
+
+.. list-table:: Run time of each task on 8 cores shared with other jobs, at most two tasks at a time
    :header-rows: 1
 
-   * - proof
+   * - task
      - time
-   * - ``rr_arbiter`` (5 tasks)
-     - 5 s
-   * - ``cell_buffer``
-     - about 4 minutes
+   * - ``rr_arbiter`` (6 tasks)
+     - 24 s
+   * - ``cell_buffer`` ``im_bmc``
+     - 4 min 23 s
+   * - ``cell_buffer`` ``om_bmc``
+     - 70 s
+   * - ``cell_buffer`` ``im_cover``, ``om_cover``
+     - 22 and 12 s
+   * - ``dispatch_matcher`` ``crrd_sep``, ``cmsd_sep``
+     - 7 and 9 s
+   * - ``dispatch_matcher`` ``crrd_prog``, ``cmsd_prog``
+     - 55 and 91 s
+   * - ``dispatch_matcher`` ``crrd_cover``, ``cmsd_cover``
+     - 4 s together
+   * - ``credit_return`` ``prove`` and ``cover``
+     - 57 s together
+
+The tasks of one ``.sby`` file run in parallel, and so do the files, so the
+target should take about as long as ``im_bmc`` when cores are free. The
+whole target, which starts 18 tasks at once, was not run.
+
+Per-VOQ order with no loss or duplication from admission to dispatch, and
+the credit invariant with the IM side and resynchronization, have no proof.
+In simulation the end-to-end scoreboard checks order, and the fabric checker
+checks the credit invariant of every pair outside a resynchronization.
 
 Fault tests
 -----------
