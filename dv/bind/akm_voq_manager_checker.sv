@@ -38,6 +38,8 @@ module akm_voq_manager_checker
     input grant_t   [Links-1:0] grant_message,
     input accept_t  [Links-1:0] accept_message,
 
+    input logic [  Ports-1:0]                              admit_valid,
+    input logic [  Ports-1:0][VoqWidth-1:0]                admit_voq,
     input logic [  Links-1:0]                              dispatch_request,
     input logic [  Links-1:0][VoqWidth-1:0]                dispatch_queue,
     input logic [Modules-1:0][   Links-1:0]                notice_valid,
@@ -54,6 +56,7 @@ module akm_voq_manager_checker
 );
 
   localparam int MaxInflight = 2;
+  localparam int QueueIndexWidth = (Queues > 1) ? $clog2(Queues) : 1;
   localparam logic [SlotCycleWidth-1:0] LastCycle = SlotCycleWidth'(LastSlotCycle);
 
   default clocking @(posedge clk);
@@ -204,6 +207,32 @@ module akm_voq_manager_checker
         !read_this_slot[dispatch_queue[r]]);
   end
 
+  // a read takes a cell that was admitted to its VOQ and not read yet
+  int admitted_unread[Queues];
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < Queues; v++) begin
+      if (rst) begin
+        admitted_unread[v] <= 0;
+      end else begin
+        automatic int count = admitted_unread[v];
+        for (int h = 0; h < Ports; h++) begin
+          if (admit_valid[h] && int'(admit_voq[h]) == v) count++;
+        end
+        for (int r = 0; r < Links; r++) begin
+          if (dispatch_request[r] && int'(dispatch_queue[r]) == v) count--;
+        end
+        admitted_unread[v] <= count;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < Links; r++) begin : g_read_cell
+    a_read_has_cell :
+    assert property (dispatch_request[r] && int'(dispatch_queue[r]) < Queues |->
+        admitted_unread[QueueIndexWidth'(dispatch_queue[r])] > 0);
+  end
+
   // events
   a_event_code :
   assert property (event_valid |-> event_code inside {EvGrantParity, EvCreditParity,
@@ -254,6 +283,8 @@ bind akm_voq_manager akm_voq_manager_checker #(
     .request_message (request_message),
     .grant_message   (grant_message),
     .accept_message  (accept_message),
+    .admit_valid     (admit_valid),
+    .admit_voq       (admit_voq),
     .dispatch_request(dispatch_request),
     .dispatch_queue  (dispatch_queue),
     .notice_valid    (notice_valid),
