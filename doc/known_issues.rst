@@ -80,8 +80,10 @@ Not built or not run
   of the buffer's files. Coverage is not part of ``make ci``.
 * The unbounded proof of the cell buffer did not finish (``make formal``
   proves the input-module mode to a depth of 32 cycles and the
-  output-module mode to 26). Per-VOQ order from admission to dispatch and
-  the credit invariant with the IM side have no proof.
+  output-module mode to 26). The proof that the VOQ manager never reads an
+  empty VOQ is bounded at 48 cycles. Per-VOQ order from admission to
+  dispatch has no single proof, and the credit invariant with the IM side
+  has none.
 * The reset test with an access in the first cycle after reset runs for the
   CRRD build only, at ``N = M = K = 4``.
 * A remask test (mask, unmask and mask the same CM again) does not exist.

@@ -1277,6 +1277,16 @@ leaves a cover statement unreached.
        sees a message carry more than one credit.
      - ``abc pdr``, unbounded (cover 40 cycles)
      - proved
+   * - ``akm_voq_manager`` with ``akm_dispatch_matcher``, CRRD and
+       CRRD-OG (tasks ``crrd_bmc``, ``crrd_og_bmc``, ``crrd_cover``,
+       ``crrd_og_cover``), ``Modules = Ports = Links = 2``
+     - No read of an empty VOQ. The wrapper counts, per VOQ, the cells
+       admitted and not yet read, and asserts that every buffer read
+       request names a VOQ of the module that holds such a cell, with at
+       most one request per cycle. The cover tasks reach a read that takes
+       the last cell of its VOQ and, for CRRD-OG, a taken open grant.
+     - ``abc bmc3``, bounded to 48 cycles (6 slots) from reset
+     - passed to depth 48
 
 The cell buffer wrapper starts from reset and assumes the port rules of the
 cell buffer description: a cell start only at the writer's beat-0 cycle, 8
@@ -1332,6 +1342,18 @@ distance is 0 while v is missed, and the sum over the links starts at most
 not tight. On copies of the wrapper with smaller bounds, the longest run of
 misses at this size was found to be 6 for CRRD (6 proved, 5 fails) and 8 for
 CMSD (8 proved, 7 fails).
+
+The VOQ manager wrapper admits a cell only into a VOQ of the module that is
+not blocked, at most one per ingress port and cycle. Grant messages (with
+any parity and open bit), credit messages, the control word and register
+requests are free, and every read request is granted. A cell admitted in
+the first cycle can be read at step 26, so 48 cycles reach reads in three
+data slots. Together with
+the FIFO order of the cell buffer proof this is the basis of per-VOQ order
+without loss or duplication, but the two are separate proofs at different
+sizes and are not combined into one. An unbounded proof of the CRRD task
+with ``abc pdr`` was still open at frame 23 after 8 minutes and was
+stopped.
 
 The credit return wrapper sends a cell of a pair only while the modelled IM
 holds a credit, reports an arrival or a loss only for a cell on its way, and
@@ -1389,6 +1411,12 @@ catch the change.
    * - ``credit_return`` ``prove``
      - a lost cell adds no credit
      - the pair sum differs from 8, step 3
+   * - ``voq_manager`` ``crrd_bmc``
+     - eligibility ignores the cells in flight
+     - a read of a VOQ without an unread cell, step 41
+   * - ``voq_manager`` ``crrd_og_bmc``
+     - ``cells_one`` compares with ``>=`` instead of ``>``
+     - a read of a VOQ without an unread cell after an open grant, step 25
 
 Each property also has a concurrent form that runs in simulation.
 ``akm_rr_arbiter_checker`` (``dv/bind``) binds itself to every
@@ -1413,17 +1441,23 @@ the reply at a snapshot, and asserts that the count equals the pending
 credits plus the message on the bus (``a_credits_owed``) and that the pair
 occupancy follows arrivals and frees (``a_occupancy_model``). The whole
 credit invariant, with the IM side, is asserted by the fabric checker.
+``akm_voq_manager_checker`` counts admissions and reads per VOQ and asserts
+that every read request finds an admitted cell not yet read
+(``a_read_has_cell``).
 
 With the changed checkers the 30 rows of the ``matcher`` group, the 37 rows
-of the ``buffer`` group, ``top_uniform_crrd``, ``fault_resync_race``,
-``fault_resync_parity``, ``fault_r5_idle`` and ``fault_mask_in_flight``
+of the ``buffer`` group, ``top_single_4``, ``top_uniform_crrd``,
+``top_uniform_crrd_og``, ``top_uniform_random_init``, ``top_reset``,
+``fault_resync_race``, ``fault_resync_parity``, ``fault_r5_idle``,
+``fault_mask_in_flight``, ``fault_grant_last_cell`` and ``fault_og_emptied``
 passed. On copies of the tree, ``a_first_grant`` fired when the CRRD link
 arbiters were given pointer 0, ``a_first_accept`` fired when the VOQ
 arbiters were, ``a_progress`` fired when its bound was set to 2 in a copy
 of the checker, the served-request assertion of the buffer checker fired in
 the ``buffer_om_full_rate`` row when every read was skipped while a cell
-started, and ``a_credits_owed`` fired in ``fault_resync_race`` when pending
-credits were cleared on a send.
+started, ``a_credits_owed`` fired in ``fault_resync_race`` when pending
+credits were cleared on a send, and ``a_read_has_cell`` fired in
+``top_single_4`` when eligibility ignored the cells in flight.
 
 .. list-table:: Run time of each task on 8 cores shared with other jobs, at most two tasks at a time
    :header-rows: 1
@@ -1446,14 +1480,18 @@ credits were cleared on a send.
      - 4 s together
    * - ``credit_return`` ``prove`` and ``cover``
      - 57 s together
+   * - ``voq_manager`` ``crrd_bmc``, ``crrd_og_bmc``
+     - 62 s and 3 min 25 s
+   * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
+     - 7 and 12 s
 
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as ``im_bmc`` when cores are free. The
-whole target, which starts 18 tasks at once, was not run.
+whole target, which starts 22 tasks at once, was not run.
 
-Per-VOQ order with no loss or duplication from admission to dispatch, and
-the credit invariant with the IM side and resynchronization, have no proof.
-In simulation the end-to-end scoreboard checks order, and the fabric checker
+Per-VOQ order from admission to dispatch has no single proof, and the
+credit invariant with the IM side and resynchronization has none. In
+simulation the end-to-end scoreboard checks order, and the fabric checker
 checks the credit invariant of every pair outside a resynchronization.
 
 Fault tests
