@@ -1459,7 +1459,7 @@ started, ``a_credits_owed`` fired in ``fault_resync_race`` when pending
 credits were cleared on a send, and ``a_read_has_cell`` fired in
 ``top_single_4`` when eligibility ignored the cells in flight.
 
-.. list-table:: Run time of each task on 8 cores shared with other jobs, at most two tasks at a time
+.. list-table:: Run time of each task in two runs on 8 cores shared with other jobs, at most two tasks at a time
    :header-rows: 1
 
    * - task
@@ -1467,27 +1467,29 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
    * - ``rr_arbiter`` (6 tasks)
      - 24 s
    * - ``cell_buffer`` ``im_bmc``
-     - 4 min 23 s
+     - 2 min 35 s to 4 min 23 s
    * - ``cell_buffer`` ``om_bmc``
-     - 70 s
+     - 70 to 104 s
    * - ``cell_buffer`` ``im_cover``, ``om_cover``
-     - 22 and 12 s
+     - 12 to 113 s each
    * - ``dispatch_matcher`` ``crrd_sep``, ``cmsd_sep``
-     - 7 and 9 s
+     - 7 to 15 s each
    * - ``dispatch_matcher`` ``crrd_prog``, ``cmsd_prog``
-     - 55 and 91 s
+     - 55 to 77 s and 91 to 133 s
    * - ``dispatch_matcher`` ``crrd_cover``, ``cmsd_cover``
-     - 4 s together
+     - 4 to 78 s
    * - ``credit_return`` ``prove`` and ``cover``
-     - 57 s together
+     - 40 to 57 s
    * - ``voq_manager`` ``crrd_bmc``, ``crrd_og_bmc``
-     - 62 s and 3 min 25 s
+     - 62 to 137 s and 3 min 25 s to 4 min 52 s
    * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
-     - 7 and 12 s
+     - 7 to 27 s each
 
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
-target should take about as long as ``im_bmc`` when cores are free. The
-whole target, which starts 22 tasks at once, was not run.
+target should take about as long as its longest task (``crrd_og_bmc`` of
+the VOQ manager or ``im_bmc`` of the cell buffer) when cores are free. The
+whole target, which starts 22 tasks at once, was not run. Every file was
+run with at most two tasks at a time, and every task passed.
 
 Per-VOQ order from admission to dispatch has no single proof, and the
 credit invariant with the IM side and resynchronization has none. In
