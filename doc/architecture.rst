@@ -233,17 +233,26 @@ The read path corrects single-bit errors and counts them. An uncorrectable
 word marks the beat, and so the cell, bad, and the read continues so that the
 cell is freed.
 
-The per-queue linked lists (next pointer per cell, head and tail per queue),
-the per-lane free lists, the ownership map and the per-cell marks are flops,
-because they need a read and a write every cycle. At most one enqueue (at a
-writer's beat 0) and one dequeue (at a reader's beat 0) happen per cycle. A
-queue can be dequeued in two consecutive cycles and right after an enqueue
-into an empty queue, so the next head is held in a register and bypassed. A
-cell is freed at its last beat. The ownership map flags a double allocation or
-a double free, and a continuous check compares free, queued and in-transfer
-cells with the capacity. Each is an error event.
+The list state needs a read and a write every cycle, so each array is a 1R1W
+register file (``akm_regfile``), kept in flops up to 4,096 bits and built
+from register-file macros above that. The next pointers and the per-lane free
+FIFOs are such arrays, and the heads, tails, ownership map and per-cell marks
+are flops. At most one enqueue (at a writer's beat 0) and one dequeue (at a
+reader's beat 0) happen per cycle. A queue can be dequeued in two consecutive
+cycles and right after an enqueue into an empty queue, so each queue keeps its
+second cell in a register and the next head never waits for a read. A free
+FIFO hands out fresh rows from a counter after reset until every row has been
+used once, so it needs no reset fill. A cell is freed at its last beat. The
+ownership map flags a double allocation or a double free, and a continuous
+check compares free, queued and in-transfer cells with the capacity. Each is
+an error event.
 
-Capacity is 512 cells per IM and ``8*K*N`` per OM.
+Capacity is 2,048 cells per IM (1,024 rows per bank, four 256-row macro pairs)
+and ``8*K*N`` per OM. The IM capacity is the ``ImCapacity`` parameter of
+``akm_fabric``, so a reduced build can set its own. The macro pair of a cell
+is known from its row at the reader's beat 0, and its one-hot select is
+registered at the read edge together with the macro address, so the deeper
+banks add no stage to the read.
 
 Input module
 ------------

@@ -486,7 +486,7 @@ Checks
 ``akm_voq_manager_checker`` is bound to every instance from the testbench
 side. It asserts:
 
-* occupancy at most 512, in flight at most 2 and at most the occupancy,
+* occupancy at most the IM capacity, in flight at most 2 and at most the occupancy,
   credits at most 8,
 * every dispatched VOQ holds a cell and a VOQ is dispatched at most once per
   data slot,
