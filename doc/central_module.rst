@@ -74,7 +74,10 @@ link carries one request, every IM receives at most one grant from a CM.
 
 At the end of cycle 7, P_C(r,j) moves to one past the granted IM for every
 regular grant, whether or not the IM accepted it. Open grants never move a
-pointer.
+pointer. The crossbar configuration is built from all grants, regular and
+open, and not from the accepts, so a corrupted accept cannot change what the
+crossbar carries. An open grant that the IM declines leaves its output
+configured to an idle link, which carries a zero sideband.
 
 Pointer sets
 ~~~~~~~~~~~~
@@ -92,10 +95,7 @@ The registers hold an active set, which the output and open-grant arbiters
 read directly, and a standby set. At the end of cycle 7 the active set, with
 the regular grants applied, becomes the standby set, and the standby set
 becomes the active set. The arbiters therefore start from flops in every
-slot. Both sets are 0 after reset. The crossbar configuration is built from all grants, regular and
-open, and not from the accepts, so a corrupted accept cannot change what the
-crossbar carries. An open grant that the IM declines leaves its output
-configured to an idle link, which carries a zero sideband.
+slot. Both sets are 0 after reset.
 
 Masking
 ~~~~~~~

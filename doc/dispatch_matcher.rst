@@ -5,12 +5,13 @@ Dispatch matcher
 every slot it matches the IM's eligible VOQs to its enabled links LI(i,r),
 with up to four iterations of one grant step and one accept step, and it moves
 its arbiter pointers at the slot boundary for every regular CM grant of the
-previous matching. Every pointer exists in two sets, one per matching parity. The CRRD and CRRD-OG builds use the link arbiters L(i,r)
-and VOQ arbiters of CRRD. The CMSD build uses the master arbiters ML(i,r), the
-slave arbiters SL(i,j,r) and the same VOQ arbiters. The schemes follow "Ocena
-wybranych algorytmów planowania przepływu pakietów w trzysekcyjnym polu Closa"
-(Kleban and Wieczorek, PWT 2005), section 3. Open grants are resolved by the
-VOQ manager and never reach the matcher.
+previous matching. Every pointer exists in two sets, one per matching parity.
+The CRRD and CRRD-OG builds use the link arbiters L(i,r) and VOQ arbiters of
+CRRD. The CMSD build uses the master arbiters ML(i,r), the slave arbiters
+SL(i,j,r) and the same VOQ arbiters. The schemes follow "Ocena wybranych
+algorytmów planowania przepływu pakietów w trzysekcyjnym polu Closa" (Kleban
+and Wieczorek, PWT 2005), section 3. Open grants are resolved by the VOQ
+manager and never reach the matcher.
 
 The VOQ index is ``v = h*K + j`` for VOQ(i,j,h), so group G(i,j) holds the
 VOQs with ``v mod K = j``, and ``h`` is the member index within the group. In
@@ -291,8 +292,9 @@ The pointers are read and written through indirect space 6.
      - none
 
 A request in cycle ``T`` that carries space 6 and this IM's index is answered
-in cycle ``T+2`` with ``rsp_valid``. Both sets follow the same rules. When the matcher is not addressed it
-drives ``rsp_valid``, ``rsp_error`` and ``rsp_rdata`` to zero.
+in cycle ``T+2`` with ``rsp_valid``. Both sets follow the same rules. When the
+matcher is not addressed it drives ``rsp_valid``, ``rsp_error`` and
+``rsp_rdata`` to zero.
 
 .. list-table::
    :header-rows: 1

@@ -101,6 +101,10 @@ Weaknesses
   faults that count towards masking a CM.
 * An ingress port holds two events. A stream of discards in almost every
   cycle loses events, although the counters count every discard.
-* A blind mutation run of the dispatch matcher's unit testbench left seven
-  survivors, six of them ``<`` changed to ``<=`` in pointer comparisons. They
-  have not been examined for equivalence.
+* Of the one-line mutants tried on the dispatch matcher (every ``<`` made
+  ``<=`` in its four files, and 59 changes of comparisons, logic operators and
+  constants in ``akm_matcher_pointers`` and ``akm_dispatch_matcher``), 22 pass
+  every matcher unit test. ``dv/unit/dispatch_matcher/check_survivors.py``
+  proves each of them equivalent at four small sizes, two only under the rule
+  that a VOQ reported with ``grant_ok`` is below ``K*N``. No make target runs
+  the script. Three more build in the simulator but are refused by slang.
