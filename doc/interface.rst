@@ -170,9 +170,13 @@ project decisions:
   phase-2 outcome of matching ``s`` (a lost request returns its credit and
   in-flight count), then the phase-1 matches of matching ``s+1`` (each takes a
   credit and adds one in flight), then takes the slot sample. Pointers move
-  for the regular grants of matching ``s`` at the same edge, so phase 1 of
-  matching ``s+1`` ran on pointers without them and phase 1 of matching
-  ``s+2`` uses them.
+  for the regular grants of matching ``s`` at the same edge.
+* Every arbiter keeps two pointer sets. Matching ``s`` reads and moves set
+  ``s mod 2`` only, where ``s`` is the slot of its phase 1, so its grants are
+  in its set before matching ``s+2``, the next one to read that set. Both
+  sets are 0 after reset. Software cannot choose the parity of the first
+  matching after the scheduler is enabled, so pointers that must take effect
+  at once are written to both sets.
 * In CRRD-OG the open grants of a slot take priority over the phase 1 that
   runs in the same slot. A phase-1 match whose VOQ has no uncommitted cell or
   no credit left after the open grants is dropped, and its link sends no
