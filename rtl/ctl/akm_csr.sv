@@ -110,6 +110,7 @@ module akm_csr
   logic                            address_mapped;
   logic                            address_indirect;
   logic                            write_done;
+  logic                            response_ready;
 
   logic   [    SlotCycleWidth-1:0] slot_cycle;
   logic   [         SlotWidth-1:0] slot_number;
@@ -128,6 +129,7 @@ module akm_csr
   logic   [         IrqCauses-1:0] irq_enable;
   logic   [         IrqCauses-1:0] irq_set;
   logic   [         IrqCauses-1:0] irq_clear;
+  logic                            irq_level;
   logic   [     WatchdogWidth-1:0] watchdog_threshold;
   logic   [ResyncTimeoutWidth-1:0] resync_timeout;
   logic   [   DrainCountWidth-1:0] disabled_boundaries;
@@ -221,11 +223,15 @@ module akm_csr
     end
   end
 
-  assign pready = (state == StateDone);
-  assign prdata = response_data;
-  assign pslverr = (state == StateDone) && response_error;
+  // The reset reaches this block asynchronously while its flops clear at the
+  // next edge, so the completion is also held off by the reset itself.
+  assign response_ready = (state == StateDone) && !rst;
 
-  assign write_done = (state == StateDone) && psel && penable && pwrite && !response_error
+  assign pready = response_ready;
+  assign prdata = response_data;
+  assign pslverr = response_ready && response_error;
+
+  assign write_done = response_ready && psel && penable && pwrite && !response_error
       && !address_indirect;
 
   // register writes
@@ -302,12 +308,14 @@ module akm_csr
   always_ff @(posedge clk) begin
     if (rst) begin
       irq_status <= '0;
-      irq        <= 1'b0;
+      irq_level  <= 1'b0;
     end else begin
       irq_status <= (irq_status & ~irq_clear) | irq_set;
-      irq        <= |(irq_status & irq_enable);
+      irq_level  <= |(irq_status & irq_enable);
     end
   end
+
+  assign irq = irq_level && !rst;
 
   // enable and iterations reach the units at slot boundaries
   always_ff @(posedge clk) begin
