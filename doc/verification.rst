@@ -280,10 +280,16 @@ compared with 16 reference cells whose CRC was computed by Python's
 header parity fault flips one header bit outside byte 0 and recomputes the
 CRC, so each faulty cell fails exactly one ingress check.
 
-Register addresses and fields come from ``dv/tb/akm_regs.svh``, which
-``dv/tests/gen_regs_svh.py`` writes from the numeric definitions of the
-register header ``sw/akm_regs.h``. A header that disagrees with the RTL fails
-the register checks.
+In ``tb_fabric`` and the register testbench, register addresses, fields and
+indirect addresses come from the register header ``sw/akm_regs.h`` itself.
+``dv/tb/akm_regs_dpi.c`` includes the header and is compiled with the
+testbench. It exports the numeric definitions by name and the header's
+indirect address builders as DPI-C functions, and ``akm_regs_pkg``
+(``dv/tb/akm_regs_pkg.sv``) holds them in variables of the same names. A name
+that the header lacks stops the run, and a header that disagrees with the RTL
+fails the register checks. The worked-example and fault testbenches still
+include ``dv/tb/akm_regs.svh``, which ``dv/tests/gen_regs_svh.py`` writes from
+the same header.
 
 Scoreboard
 ~~~~~~~~~~

@@ -1,6 +1,7 @@
 -F rtl/akm_fabric.f
 -F dv/sram/sram_models.f
 +incdir+dv/tb
++incdir+sw
 dv/bind/akm_cell_buffer_checker.sv
 dv/bind/akm_central_arbiter_checker.sv
 dv/bind/akm_credit_return_checker.sv
@@ -16,6 +17,8 @@ dv/bind/akm_link_receiver_checker.sv
 dv/bind/akm_voq_manager_checker.sv
 dv/model/akm_model_pkg.sv
 dv/model/akm_schedule_checker.sv
+dv/tb/akm_regs_dpi.c
+dv/tb/akm_regs_pkg.sv
 dv/tb/akm_cell_pkg.sv
 dv/tb/akm_scoreboard.sv
 dv/bfm/akm_axis_source_bfm.sv

@@ -2,14 +2,13 @@ module tb_fabric
   import akm_pkg::*;
   import akm_cell_pkg::*;
   import akm_scoreboard_pkg::*;
+  import akm_regs_pkg::*;
 #(
     parameter int N = 4,
     parameter int M = 4,
     parameter int K = 4,
     parameter int Scheme = 0
 );
-
-  `include "akm_regs.svh"
 
   localparam int P = N * K;
   localparam int ResetSyncStages = 3;
@@ -202,16 +201,15 @@ module tb_fabric
   endtask
 
   function automatic int unsigned ingress_address(int port, int item);
-    return (AKM_SPACE_INGRESS << AKM_IND_SPACE_SHIFT) | (port << AKM_IND_PORT_SHIFT) | item;
+    return akm_regs_ind_ingress(port, item);
   endfunction
 
   function automatic int unsigned egress_address(int port, int item);
-    return (AKM_SPACE_EGRESS << AKM_IND_SPACE_SHIFT) | (port << AKM_IND_PORT_SHIFT) | item;
+    return akm_regs_ind_egress(port, item);
   endfunction
 
   function automatic int unsigned voq_address(int im, int kind, int voq);
-    return (AKM_SPACE_VOQ << AKM_IND_SPACE_SHIFT) | (im << AKM_IND_MODULE_SHIFT) |
-        (kind << AKM_IND_KIND_SHIFT) | voq;
+    return akm_regs_ind_voq(im, kind, voq);
   endfunction
 
   // every ingress and egress counter against the scoreboard
