@@ -67,6 +67,11 @@ Failing tests
      - The throughput target above. Every other check of the runs passes.
    * - ``fault_mask_target``
      - The mask target above.
+   * - ``top_reset_irq``
+     - With ``irq`` high when ``rst_n`` falls, ``irq`` stays high until the
+       next rising clock edge, although the interface specification requires
+       it low while ``rst_n`` is low. ``s_axis_tready``, ``m_axis_tvalid``
+       and ``pready`` are low in that cycle.
 
 Not built or not run
 --------------------
@@ -81,8 +86,8 @@ Not built or not run
 * The unbounded proof of the cell buffer did not finish (``make formal``
   proves it to a depth of 32 cycles). The output-module mode of the buffer
   has no proof.
-* The reset test with an access in the first cycle after reset runs for the
-  CRRD build only, at ``N = M = K = 4``.
+* The reset tests, with an ingress beat and an APB access in the first cycle
+  after reset, run for the three builds at ``N = M = K = 4`` only.
 * A remask test (mask, unmask and mask the same CM again) does not exist.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.

@@ -19,6 +19,10 @@ module akm_apb_bfm (
   int accesses = 0;
   int last_wait_states = 0;
 
+  // strobes and protection of the next transfers, which the fabric must ignore
+  logic [3:0] write_strobe = 4'hF;
+  logic [2:0] protection = 3'b000;
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -40,8 +44,8 @@ module akm_apb_bfm (
     pwrite  <= write;
     paddr   <= address;
     pwdata  <= write ? write_data : '0;
-    pstrb   <= write ? 4'hF : 4'h0;
-    pprot   <= 3'b000;
+    pstrb   <= write ? write_strobe : 4'h0;
+    pprot   <= protection;
     @(posedge clk);
     penable <= 1'b1;
     waits = 0;

@@ -108,6 +108,7 @@ static const struct {
     ENTRY(AKM_LOG_COUNT)
     ENTRY(AKM_LOG_OVERFLOW)
     ENTRY(AKM_LOG_POP)
+    ENTRY(AKM_LOG_ENTRIES)
 };
 
 /* value of a numeric definition of the register header, or 0 when it has none by that name */
@@ -134,3 +135,5 @@ unsigned akm_regs_ind_matcher(int im, int kind, int index) {
 }
 
 unsigned akm_regs_ind_central(int cm, int om) { return AKM_IND_CENTRAL(cm, om); }
+
+unsigned akm_regs_ind_log(int offset) { return AKM_IND_LOG(offset); }

@@ -27,6 +27,8 @@ package akm_regs_pkg;
     input int om
   );
 
+  import "DPI-C" function int unsigned akm_regs_ind_log(input int offset);
+
   // a name missing from the header stops the run, so that a renamed field cannot read as zero
   function automatic int unsigned header_value(string name);
     int unsigned value;
@@ -127,5 +129,6 @@ package akm_regs_pkg;
   int unsigned AKM_LOG_COUNT = header_value("AKM_LOG_COUNT");
   int unsigned AKM_LOG_OVERFLOW = header_value("AKM_LOG_OVERFLOW");
   int unsigned AKM_LOG_POP = header_value("AKM_LOG_POP");
+  int unsigned AKM_LOG_ENTRIES = header_value("AKM_LOG_ENTRIES");
 
 endpackage
