@@ -19,8 +19,9 @@ module tb_fabric
   localparam int ThroughputTarget = 940;
   localparam int CrcVectors = 16;
 
-  // control register as written, for the schedule model
+  // control register as written, and as the units see it from the next slot boundary on
   logic [31:0] ctrl_value;
+  logic [31:0] ctrl_in_force;
 
   logic clk;
   logic rst_n;
@@ -36,13 +37,47 @@ module tb_fabric
       .ResetSyncStages(ResetSyncStages)
   ) fabric (
       .rst_n(rst_n),
-      .sched_enable(ctrl_value[0]),
-      .iterations_minus_one(ctrl_value[5:4]),
+      .sched_enable(ctrl_in_force[0]),
+      .iterations_minus_one(ctrl_in_force[5:4]),
       .clk(clk),
       .cycle(cycle),
       .internal_reset(internal_reset),
       .irq(irq)
   );
+
+  always @(posedge clk) begin
+    if (internal_reset) ctrl_in_force <= AKM_CTRL_RESET;
+    else if (int'(fabric.im_slot_cycle[0]) == LastSlotCycle) ctrl_in_force <= ctrl_value;
+  end
+
+  // cells whose latency and IM link are recorded one by one
+  localparam int ProbeQueues = MaxPorts * MaxModules;
+
+  akm_cell probed         [int];
+  longint  probe_latency  [int];
+  int      probe_link     [int];
+  int      probe_queue_tag[int];
+
+  function automatic void probe_delivered(akm_rx_cell rx);
+    int tag;
+    tag = tag_field(rx.data);
+    probe_latency[tag] = rx.first_cycle - probed[tag].first_cycle;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!internal_reset && probe_queue_tag.size() > 0) begin
+      for (int i = 0; i < K; i++) begin
+        for (int r = 0; r < M; r++) begin
+          int key;
+          key = i * ProbeQueues + int'(fabric.read_queue[i][r]);
+          if (fabric.read_request[i][r] && probe_queue_tag.exists(key)) begin
+            probe_link[probe_queue_tag[key]] = r;
+            probe_queue_tag.delete(key);
+          end
+        end
+      end
+    end
+  end
 
   // scoreboard feed between clock edges, one process so that a cell is seen sent before it is
   // admitted
@@ -67,6 +102,7 @@ module tb_fabric
         akm_rx_cell rx;
         rx = fabric.sink_control[p].received.pop_front();
         if (rx.first_cycle >= window_start && rx.first_cycle < window_end) window_cells++;
+        if (probed.exists(tag_field(rx.data))) probe_delivered(rx);
         scoreboard.egress(rx);
       end
     end
@@ -200,6 +236,28 @@ module tb_fabric
     fabric.u_apb.read(16'(AKM_IND_DATA), data, expect_error);
   endtask
 
+  task automatic ind_write(int unsigned address, logic [31:0] data, input bit expect_error = 0);
+    fabric.u_apb.write(16'(AKM_IND_ADDR), 32'(address));
+    fabric.u_apb.write(16'(AKM_IND_DATA), data, expect_error);
+  endtask
+
+  task automatic wait_drained();
+    logic [31:0] value;
+    for (int poll = 0; poll < 16; poll++) begin
+      fabric.u_apb.read(16'(AKM_STATUS), value);
+      if ((value & AKM_STATUS_DRAINED_MASK) != 0) return;
+      wait_cycles(SlotCycles);
+    end
+    tb_fail("STATUS.DRAINED not set after the scheduler was disabled");
+  endtask
+
+  // P_V(i,v), in the fabric and in the schedule model
+  task automatic preload_queue_pointer(int im, int voq, int value);
+    ind_write(akm_regs_ind_matcher(im, AKM_MATCHER_VOQ_POINTER, voq), value);
+    fabric.g_schedule.u_schedule_checker.preload_matcher(im, akm_model_pkg::PointerKindQueue, voq,
+                                                         value);
+  endtask
+
   function automatic int unsigned ingress_address(int port, int item);
     return akm_regs_ind_ingress(port, item);
   endfunction
@@ -328,6 +386,189 @@ module tb_fabric
     finish_traffic(2000);
   endtask
 
+  // Zero-load latency with the IM link of every cell forced through P_V. Each (link, egress
+  // port h, arrival phase) triple gets one cell, and cells of different IMs to different OMs
+  // run side by side, since they share no arbiter output, link or egress port.
+  task automatic test_latency();
+    int      triples;
+    int      rounds;
+    int      cells;
+    longint  worst;
+    akm_cell worst_cell;
+    int      worst_link;
+    int      worst_phase;
+    longint  link_worst  [MaxModules];
+    bit      covered     [int];
+    longint  origin;
+
+    triples = M * SlotCycles;
+    rounds = (triples + K * K - 1) / (K * K);
+    cells = 0;
+    worst = -1;
+    worst_link = -1;
+    worst_phase = -1;
+    foreach (link_worst[r]) link_worst[r] = -1;
+    set_sinks(ReadyAlways, 100);
+
+    do @(negedge clk); while (int'(fabric.im_slot_cycle[0]) != 0);
+    origin = cycle;
+
+    for (int round = 0; round < rounds; round++) begin
+      int link_of [int];
+      int phase_of[int];
+
+      // triple q = link * 8 + phase goes to IM q mod K and OM (q / K) mod K
+      reg_write(AKM_CTRL, ctrl_value & ~AKM_CTRL_ENABLE_MASK);
+      wait_drained();
+      for (int h = 0; h < N; h++) begin
+        for (int j = 0; j < K; j++) begin
+          for (int i = 0; i < K; i++) begin
+            int q;
+            q = round * K * K + j * K + i;
+            if (q < triples) begin
+              link_of[(i*K+j)*N+h]  = q / SlotCycles;
+              phase_of[(i*K+j)*N+h] = q % SlotCycles;
+              preload_queue_pointer(i, h * K + j, q / SlotCycles);
+            end
+          end
+        end
+      end
+      reg_write(AKM_CTRL, ctrl_value | AKM_CTRL_ENABLE_MASK);
+      wait_cycles(2 * SlotCycles);
+
+      // batch b sends from every IM i to OM (i + b) mod K
+      for (int h = 0; h < N; h++) begin
+        for (int b = 0; b < K; b++) begin
+          akm_cell batch      [$];
+          int      batch_phase[$];
+          longint  start;
+          bit      done;
+          for (int i = 0; i < K; i++) begin
+            int j;
+            j = (i + b) % K;
+            if (link_of.exists((i * K + j) * N + h)) begin
+              akm_cell item;
+              item = scoreboard.make_cell(i * N + (h + j) % N, j, h);
+              scoreboard.queued(item);
+              probed[item.tag] = item;
+              probe_queue_tag[i*ProbeQueues+h*K+j] = item.tag;
+              batch.push_back(item);
+              batch_phase.push_back(phase_of[(i*K+j)*N+h]);
+            end
+          end
+          if (batch.size() == 0) continue;
+
+          // a cell handed over at slot cycle c has its first beat taken at c + 1
+          do @(negedge clk); while (int'(fabric.im_slot_cycle[0]) != LastSlotCycle);
+          for (int offset = 0; offset < SlotCycles; offset++) begin
+            foreach (batch[c]) begin
+              if (batch_phase[c] == offset) begin
+                fabric.source_control[batch[c].ingress_port].pending.push_back(batch[c]);
+              end
+            end
+            @(negedge clk);
+          end
+
+          start = cycle;
+          do begin
+            wait_cycles(1);
+            done = 1;
+            foreach (batch[c]) if (!probe_latency.exists(batch[c].tag)) done = 0;
+          end while (!done && cycle - start < 400);
+
+          foreach (batch[c]) begin
+            akm_cell item;
+            int      phase;
+            int      link;
+            int      expected_link;
+            item = batch[c];
+            expected_link = link_of[(item.ingress_port/N*K+item.dest_module)*N+item.dest_port];
+            if (!probe_latency.exists(item.tag)) begin
+              tb_fail($sformatf(
+                      "cell from port %0d to port %0d not delivered in 400 cycles",
+                      item.ingress_port,
+                      item.egress_port
+                      ));
+              continue;
+            end
+            phase = int'((item.first_cycle - origin) % SlotCycles);
+            link  = probe_link.exists(item.tag) ? probe_link[item.tag] : -1;
+            if (link != expected_link) begin
+              tb_fail($sformatf(
+                      "cell from port %0d to port %0d left on IM link %0d, P_V preloaded to %0d",
+                      item.ingress_port,
+                      item.egress_port,
+                      link,
+                      expected_link
+                      ));
+              continue;
+            end
+            if (phase != batch_phase[c]) begin
+              tb_fail($sformatf(
+                      "cell from port %0d first beat at slot cycle %0d, planned %0d",
+                      item.ingress_port,
+                      phase,
+                      batch_phase[c]
+                      ));
+            end
+            covered[(link*SlotCycles+phase)*P+item.egress_port] = 1;
+            cells++;
+            if (probe_latency[item.tag] > link_worst[link])
+              link_worst[link] = probe_latency[item.tag];
+            if (probe_latency[item.tag] > worst) begin
+              worst = probe_latency[item.tag];
+              worst_cell = item;
+              worst_link = link;
+              worst_phase = phase;
+            end
+            if (probe_latency[item.tag] > LatencyLimit) begin
+              tb_fail($sformatf(
+                      "zero-load latency %0d above %0d: port %0d to port %0d, IM link %0d, phase %0d",
+                      probe_latency[item.tag],
+                      LatencyLimit,
+                      item.ingress_port,
+                      item.egress_port,
+                      link,
+                      phase
+                      ));
+            end
+          end
+          wait_cycles(2 * SlotCycles);
+        end
+      end
+    end
+
+    // every link, egress port h and phase, and every egress port, at least once
+    for (int r = 0; r < M; r++) begin
+      for (int phase = 0; phase < SlotCycles; phase++) begin
+        for (int h = 0; h < N; h++) begin
+          bit seen;
+          seen = 0;
+          for (int j = 0; j < K; j++)
+          if (covered.exists((r * SlotCycles + phase) * P + j * N + h)) seen = 1;
+          if (!seen)
+            tb_fail($sformatf(
+                    "no cell on IM link %0d at phase %0d to egress port h %0d", r, phase, h));
+        end
+      end
+      $display("tb: zero-load latency worst %0d cycles over the cells on IM link %0d",
+               link_worst[r], r);
+    end
+    for (int p = 0; p < P; p++) begin
+      bit seen;
+      seen = 0;
+      foreach (covered[key]) if (key % P == p) seen = 1;
+      if (!seen) tb_fail($sformatf("no cell to egress port %0d", p));
+    end
+    if (worst_cell != null) begin
+      $display(
+          "tb: zero-load latency worst %0d cycles (limit %0d) over %0d cells, port %0d to port %0d on IM %0d link %0d, arrival phase %0d",
+          worst, LatencyLimit, cells, worst_cell.ingress_port, worst_cell.egress_port,
+          worst_cell.ingress_port / N, worst_link, worst_phase);
+    end
+    finish_traffic(4000);
+  endtask
+
   task automatic run_traffic(int load, int slots, string label);
     traffic_load = load;
     traffic_on   = 1;
@@ -450,51 +691,120 @@ module tb_fabric
     if (irq !== 1'b0) tb_fail("irq still set after IRQ_STATUS was cleared");
   endtask
 
-  // IM 0 fills with cells for the stalled upper half of the OMs while the others keep running
+  // free rows of each lane of the IM 0 buffer, from the reference model of its bound checker
+  bit     lane_watch;
+  int     lane_free_min    [2];
+  longint lane_full_cycles;
+
+  initial begin
+    lane_watch = 0;
+    lane_full_cycles = 0;
+  end
+
+  always @(negedge clk) begin
+    if (lane_watch && !internal_reset) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        int free_rows;
+        free_rows = int'(fabric.dut.g_im[0].u_input_module.u_cell_buffer.u_checker.model_free[lane]);
+        if (free_rows < lane_free_min[lane]) lane_free_min[lane] = free_rows;
+        if (free_rows == 0) lane_full_cycles++;
+      end
+    end
+  end
+
+  function automatic int stalled_port(int index, int stalled_ports);
+    return P - stalled_ports + index % stalled_ports;
+  endfunction
+
+  // IM 0 held as full as the lane-headroom rule allows by the VOQs of the stalled upper half of
+  // the egress ports, while it takes cells for the running ports at full rate
   task automatic test_fill(int slots);
-    logic [31:0] value;
-    int          stalled_ports;
-    int          held;
-    int          peak;
+    logic   [31:0] value;
+    int            stalled_ports;
+    int            held;
+    int            bound;
+    longint        start;
+    longint        from_im0_before;
+    longint        from_im0_after;
+
     scoreboard.allow_limit_drops = 1;
-    reg_write(AKM_VOQ_LIMIT, 32'h3FF);
+    reg_write(AKM_VOQ_LIMIT, AKM_VOQ_LIMIT_MASK);
     set_sinks(ReadyAlways, 100);
     stalled_ports = (K - K / 2) * N;
     for (int p = P - stalled_ports; p < P; p++) begin
       fabric.sink_control[p].mode = ReadyStalled;
       dest_disabled[p] = 1;
     end
-    for (int c = 0; c < 1200 / N; c++) begin
-      for (int h = 0; h < N; h++)
-      send_to(h, P - stalled_ports + int'($urandom_range(stalled_ports - 1)));
+    lane_free_min = '{ImCellCapacity, ImCellCapacity};
+    lane_full_cycles = 0;
+    lane_watch = 1;
+
+    // every port of IM 0 sends round robin over the stalled ports, more than the buffer holds
+    // beside the cells that the credits let into the OMs and their egress FIFOs
+    for (
+        int c = 0; c < (ImCellCapacity + stalled_ports * 2 * OmCellsPerPair) * 5 / 4 / N; c++
+    ) begin
+      for (int h = 0; h < N; h++) send_to(h, stalled_port(c * N + h, stalled_ports));
     end
-    wait_cycles(1300 / N * SlotCycles);
-    peak = 0;
-    for (int p = P - stalled_ports; p < P; p++) begin
-      ind_read(voq_address(0, AKM_VOQ_OCCUPANCY, (p % N) * K + p / N), value);
-      peak += int'(value);
-    end
-    $display("tb: IM 0 holds %0d cells for the stalled ports (capacity %0d)", peak, ImCellCapacity);
-    if (peak < ImCellCapacity * 9 / 10) begin
-      tb_fail($sformatf("IM 0 reached only %0d cells, the buffer did not fill", peak));
-    end
-    traffic_load = 600;
-    traffic_on   = 1;
-    for (int s = 0; s < slots; s++) begin
-      for (int h = 0; h < N; h++)
-      send_to(h, P - stalled_ports + int'($urandom_range(stalled_ports - 1)));
-      wait_cycles(SlotCycles);
-    end
-    traffic_on = 0;
+    start = cycle;
+    while (!sources_idle() && cycle - start < 400000) wait_cycles(SlotCycles);
+    wait_cycles(20 * SlotCycles);
+
+    // a stalled VOQ is blocked once it holds as many cells as the fuller lane has free rows, so
+    // the stalled VOQs stop near Capacity * S / (S + 2) with balanced lanes
     held = 0;
     for (int p = P - stalled_ports; p < P; p++) begin
       ind_read(voq_address(0, AKM_VOQ_OCCUPANCY, (p % N) * K + p / N), value);
       held += int'(value);
     end
-    $display("tb: after mixed traffic IM 0 holds %0d cells for the stalled ports", held);
+    bound = ImCellCapacity * stalled_ports / (stalled_ports + 2);
+    $display(
+        "tb: IM 0 holds %0d cells for %0d stalled ports (capacity %0d, headroom rule bound %0d), fewest free rows per lane %0d and %0d",
+        held, stalled_ports, ImCellCapacity, bound, lane_free_min[0], lane_free_min[1]);
+    if (held < bound * 97 / 100 || held > ImCellCapacity) begin
+      tb_fail($sformatf("IM 0 holds %0d cells for the stalled ports, bound %0d", held, bound));
+    end
+
+    // running ports at 30% load from every other IM, and at full rate from IM 0
+    from_im0_before = 0;
+    foreach (scoreboard.ingress_count[p]) begin
+      if (p < N) from_im0_before += scoreboard.ingress_count[p][DropAccepted];
+    end
+    for (int h = 0; h < N; h++) source_disabled[h] = 1;
+    traffic_load = 300;
+    traffic_on   = 1;
+    for (int s = 0; s < slots; s++) begin
+      for (int h = 0; h < N; h++) begin
+        if (s % 4 == 0) send_to(h, stalled_port(s * N + h, stalled_ports));
+        else send_to(h, pick_dest());
+      end
+      wait_cycles(SlotCycles);
+    end
+    traffic_on = 0;
+    for (int h = 0; h < N; h++) source_disabled[h] = 0;
+    from_im0_after = 0;
+    foreach (scoreboard.ingress_count[p]) begin
+      if (p < N) from_im0_after += scoreboard.ingress_count[p][DropAccepted];
+    end
+    held = 0;
+    for (int p = P - stalled_ports; p < P; p++) begin
+      ind_read(voq_address(0, AKM_VOQ_OCCUPANCY, (p % N) * K + p / N), value);
+      held += int'(value);
+    end
+    $display(
+        "tb: with the running ports IM 0 admitted %0d more cells and holds %0d for the stalled ports, fewest free rows per lane %0d and %0d, %0d lane-cycles full",
+        from_im0_after - from_im0_before, held, lane_free_min[0], lane_free_min[1],
+        lane_full_cycles);
+    if (from_im0_after == from_im0_before)
+      tb_fail("IM 0 admitted nothing beside the stalled cells");
     report_traffic("fill");
-    for (int p = P - stalled_ports; p < P; p++) fabric.sink_control[p].mode = ReadyAlways;
-    finish_traffic(200000);
+
+    lane_watch = 0;
+    for (int p = P - stalled_ports; p < P; p++) begin
+      fabric.sink_control[p].mode = ReadyAlways;
+      dest_disabled[p] = 0;
+    end
+    finish_traffic(400000);
   endtask
 
   task automatic test_reset(int slots);
@@ -533,22 +843,33 @@ module tb_fabric
   endtask
 
   task automatic test_throughput(int warmup_slots, int measure_slots, bit full);
-    real figure;
+    real         figure;
+    logic [31:0] value;
+    int          iterations;
     // a fabric below the offered load fills its buffers, so limit drops are allowed here
     scoreboard.allow_limit_drops = 1;
     set_sinks(ReadyAlways, 100);
+    fabric.u_apb.read(16'(AKM_CTRL), value);
+    iterations = int'((value & AKM_CTRL_ITERATIONS_MASK) >> AKM_CTRL_ITERATIONS_SHIFT) + 1;
+    if ((value & AKM_CTRL_ENABLE_MASK) == 0 || iterations != 4) begin
+      tb_fail($sformatf(
+              "CTRL 0x%08h, the target needs the scheduler enabled with 4 iterations", value));
+    end
     traffic_load = ThroughputLoad;
     traffic_on   = 1;
     wait_cycles(warmup_slots * SlotCycles);
     window_start = cycle;
     window_end   = cycle + longint'(measure_slots) * SlotCycles;
     window_cells = 0;
-    wait_cycles(measure_slots * SlotCycles + 1);
+    // a cell is counted when its last beat arrives, so the cells that start at the end of the
+    // window are waited for
+    wait_cycles(measure_slots * SlotCycles + 2 * SlotCycles);
     traffic_on = 0;
     figure = real'(window_cells) / (real'(P) * measure_slots);
     $display(
-        "tb: throughput %0.4f of slot capacity (%0d cells over %0d slots, %0d ports, load %0.2f, target %0.2f)",
-        figure, window_cells, measure_slots, P, ThroughputLoad / 1000.0, ThroughputTarget / 1000.0);
+        "tb: throughput %0.4f of slot capacity (%0d cells over %0d slots after %0d warm-up slots, %0d ports, load %0.2f, %0d iterations, target %0.2f)",
+        figure, window_cells, measure_slots, warmup_slots, P, ThroughputLoad / 1000.0, iterations,
+        ThroughputTarget / 1000.0);
     if (full && figure < ThroughputTarget / 1000.0) begin
       tb_fail($sformatf("throughput %0.4f below %0.2f", figure, ThroughputTarget / 1000.0));
     end
@@ -604,6 +925,7 @@ module tb_fabric
     $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     case (test_name)
       "single":     test_single();
+      "latency":    test_latency();
       "uniform":    test_uniform(slots ? slots : 600);
       "hotspot":    test_hotspot(slots ? slots : 600);
       "stall":      test_stall(slots ? slots : 600);
