@@ -618,6 +618,17 @@ Tests
      - One cell at a time from every ingress port, at each of the 8 slot
        phases, to a spread of egress ports, with ``tready`` high.
      - Every cell arrives and the worst latency is at most 56 cycles.
+   * - ``latency``
+     - With the scheduler drained, P_V of both sets is preloaded so that each
+       cell leaves its IM on a chosen link. One cell is sent for every IM
+       link, egress port index ``h`` and arrival phase, eight at a time from
+       different IMs to different OMs, so that no two share an arbiter
+       output, link or egress port. The egress modules and ingress ports are
+       spread so that every egress port is used.
+     - Every cell leaves on the preloaded link, starts at its planned phase
+       and arrives within 56 cycles of its first ingress beat, and every
+       link, phase and egress port was covered. The worst case per link and
+       overall is printed.
    * - ``uniform``
      - Bernoulli arrivals at 30% and then 70% load with uniform destinations.
        ``tready`` is high in 90% of cycles.
@@ -641,11 +652,16 @@ Tests
        ``IRQ_STATUS`` is cleared.
    * - ``fill``
      - ``VOQ_LIMIT`` set to 1023 and the upper half of the egress ports
-       stalled. IM 0 sends 1,200 cells to them, then all ports add 60% load to
-       the running ports for 200 slots while IM 0 keeps sending to the stalled
-       ports. The stalled ports are then released.
-     - IM 0 holds at least 90% of its capacity for the stalled ports, and all
-       checks hold, VOQ limit drops allowed.
+       (``S`` of them) stalled. IM 0 sends them 5/4 of its capacity plus the
+       cells that their credits let into the OMs. Then for 200 slots IM 0
+       sends a cell per port and slot, every fourth slot to the stalled ports
+       and otherwise to the running ones, while the other IMs offer 30% load
+       to the running ports. The stalled ports are then released.
+     - IM 0 holds at least 97% of ``Capacity * S / (S + 2)`` cells for the
+       stalled ports, the bound at which the lane-headroom rule blocks them
+       with balanced lanes, IM 0 admits cells for the running ports, and all
+       checks hold, VOQ limit drops allowed. The fewest free rows seen in
+       each lane of the IM 0 buffer are printed.
    * - ``reset``
      - 50% load, reset for 10 cycles in mid-traffic, then a cell and an APB
        read of ``ID`` presented from the cycle the reset ends, then 50% load
@@ -655,7 +671,9 @@ Tests
    * - ``throughput``
      - 95% Bernoulli load with uniform destinations, ``tready`` high,
        4 iterations, 2,000 warm-up and 20,000 measured slots.
-     - At least 94% of the slot capacity is delivered in the measured slots.
+     - At least 94% of the slot capacity is delivered in the measured slots,
+       counting the cells whose first egress beat falls in them. ``CTRL`` must
+       show the scheduler enabled with 4 iterations.
    * - ``speed``
      - As ``throughput`` with ``+slots`` measured slots, for timing the
        simulator.
@@ -741,6 +759,54 @@ Known issues
        the first cells and the scoreboard on the first admissions of the
        ``reset`` test, where the simulator passes. No coverage has been
        measured.
+
+Register and reset testbench
+----------------------------
+
+``tb_registers`` (``dv/tb/tb_registers.sv``, file list
+``dv/tb/tb_registers.f``) places the harness at ``N = M = K = 4`` with the
+scheme from the command line, the scoreboard and the schedule checker. Its
+register map (address, access kind, reset value and fields of every register)
+is built from the C register header through ``akm_regs_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - passes when
+   * - ``registers``
+     - Every register is read after reset and written with all ones, zero and
+       a pattern. The effective mask is read after each CM_MASK write. Writes
+       use ``pstrb`` of 0001 and 0000 and every ``pprot``. Unmapped addresses
+       (every word below 0x400, each register address with one bit of 2 to 15
+       flipped, and 256 random words) are read and written with all ones, and
+       every register address plus 1, 2 and 3 is read and written with zero.
+       Indirect reads and writes go to a counter and to space 0, which no unit
+       owns. Cells with a bad CRC, one every two slots, set the EVENT and
+       LOG_OVERFLOW causes, and every IRQ_ENABLE pattern is written.
+     - Reset values, read-back values with reserved bits at zero, no effect
+       of writes to RO registers, to W1C bits that are clear and of zeros to
+       W1C bits that are set, RESYNC_CTRL reading zero, whole-word writes
+       whatever ``pstrb`` and ``pprot``, PSLVERR with read data zero and no
+       effect on unmapped and misaligned addresses, zero wait states on plain
+       registers, three on an answered indirect access (PSLVERR on a counter
+       write) and nine with PSLVERR where no unit answers, and ``irq`` equal
+       to the OR of the enabled status bits one cycle after each write, and
+       unchanged in that cycle.
+   * - ``reset``
+     - Three resets of 8 to 14 cycles at 50% load: with a cell presented
+       and an APB write of VOQ_LIMIT set up during the reset, alone, and with
+       a cell presented during the reset and an APB read of ID set up in the
+       first cycle after it. Then 50% load again.
+     - No handshake completes while the fabric is in reset, the cell is taken
+       in the first cycle after reset, the held write completes with one wait
+       state and takes effect, the read has no wait states, the registers,
+       credits, occupancies and both pointer sets are at their reset values
+       after the reset alone, and all checks hold.
+   * - ``reset_irq``
+     - As the reset alone, entered with ``irq`` high.
+     - ``irq`` is low from the cycle in which ``rst_n`` falls.
 
 Worked examples
 ---------------

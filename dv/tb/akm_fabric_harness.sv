@@ -8,7 +8,7 @@ module akm_fabric_harness
     parameter int K = 4,
     parameter int Scheme = 0,
     parameter bit ScheduleCheck = 1,
-    parameter int ResetSyncStages = 3
+    parameter int ResetSyncStages = 4
 ) (
     input  logic         rst_n,
     input  logic         sched_enable,

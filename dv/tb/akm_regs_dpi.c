@@ -76,6 +76,7 @@ static const struct {
     /* indirect addresses */
     ENTRY(AKM_IND_SPACE_SHIFT)
     ENTRY(AKM_IND_MODULE_SHIFT)
+    ENTRY(AKM_POINTER_SETS)
     ENTRY(AKM_IND_PORT_SHIFT)
     ENTRY(AKM_IND_KIND_SHIFT)
     ENTRY(AKM_IND_LINK_OM_SHIFT)
@@ -130,10 +131,10 @@ unsigned akm_regs_ind_egress(int port, int counter) { return AKM_IND_EGRESS(port
 
 unsigned akm_regs_ind_voq(int im, int kind, int voq) { return AKM_IND_VOQ(im, kind, voq); }
 
-unsigned akm_regs_ind_matcher(int im, int kind, int index) {
-  return AKM_IND_MATCHER(im, kind, index);
+unsigned akm_regs_ind_matcher(int set, int im, int kind, int index) {
+  return AKM_IND_MATCHER(set, im, kind, index);
 }
 
-unsigned akm_regs_ind_central(int cm, int om) { return AKM_IND_CENTRAL(cm, om); }
+unsigned akm_regs_ind_central(int set, int cm, int om) { return AKM_IND_CENTRAL(set, cm, om); }
 
 unsigned akm_regs_ind_log(int offset) { return AKM_IND_LOG(offset); }

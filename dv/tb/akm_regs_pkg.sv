@@ -18,11 +18,13 @@ package akm_regs_pkg;
     input int voq
   );
   import "DPI-C" function int unsigned akm_regs_ind_matcher(
+    input int set,
     input int im,
     input int kind,
     input int index
   );
   import "DPI-C" function int unsigned akm_regs_ind_central(
+    input int set,
     input int cm,
     input int om
   );
@@ -97,6 +99,7 @@ package akm_regs_pkg;
   int unsigned AKM_RESYNC_SCOPE_MASK = header_value("AKM_RESYNC_SCOPE_MASK");
   int unsigned AKM_IND_SPACE_SHIFT = header_value("AKM_IND_SPACE_SHIFT");
   int unsigned AKM_IND_MODULE_SHIFT = header_value("AKM_IND_MODULE_SHIFT");
+  int unsigned AKM_POINTER_SETS = header_value("AKM_POINTER_SETS");
   int unsigned AKM_IND_PORT_SHIFT = header_value("AKM_IND_PORT_SHIFT");
   int unsigned AKM_IND_KIND_SHIFT = header_value("AKM_IND_KIND_SHIFT");
   int unsigned AKM_IND_LINK_OM_SHIFT = header_value("AKM_IND_LINK_OM_SHIFT");

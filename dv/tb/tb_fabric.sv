@@ -251,9 +251,11 @@ module tb_fabric
     tb_fail("STATUS.DRAINED not set after the scheduler was disabled");
   endtask
 
-  // P_V(i,v), in the fabric and in the schedule model
+  // P_V(i,v) of both pointer sets alike, in the fabric and in the schedule model
   task automatic preload_queue_pointer(int im, int voq, int value);
-    ind_write(akm_regs_ind_matcher(im, AKM_MATCHER_VOQ_POINTER, voq), value);
+    for (int set = 0; set < int'(AKM_POINTER_SETS); set++) begin
+      ind_write(akm_regs_ind_matcher(set, im, AKM_MATCHER_VOQ_POINTER, voq), value);
+    end
     fabric.g_schedule.u_schedule_checker.preload_matcher(im, akm_model_pkg::PointerKindQueue, voq,
                                                          value);
   endtask

@@ -11,7 +11,7 @@ module tb_registers
 );
 
   localparam int P = N * K;
-  localparam int ResetSyncStages = 3;
+  localparam int ResetSyncStages = 4;
   localparam int IndirectWaitStates = 3;
   localparam int TimeoutWaitStates = 9;
   localparam int PairCredits = 8;
@@ -280,31 +280,35 @@ module tb_registers
     end
   endtask
 
-  // every pair holds its credits, every VOQ is empty and every pointer is 0
+  // every pair holds its credits, every VOQ is empty and every pointer of both sets is 0
   task automatic check_reset_state(string what);
     logic [31:0] value;
     int          wrong;
     wrong = 0;
     for (int i = 0; i < K; i++) begin
-      for (int j = 0; j < K; j++) begin
-        for (int h = 0; h < N; h++) begin
-          ind_read(akm_regs_ind_voq(i, AKM_VOQ_CREDITS, h * K + j), value);
-          if (value != PairCredits) wrong++;
-          ind_read(akm_regs_ind_voq(i, AKM_VOQ_OCCUPANCY, h * K + j), value);
+      for (int v = 0; v < N * K; v++) begin
+        ind_read(akm_regs_ind_voq(i, AKM_VOQ_CREDITS, v), value);
+        if (value != PairCredits) wrong++;
+        ind_read(akm_regs_ind_voq(i, AKM_VOQ_OCCUPANCY, v), value);
+        if (value != 0) wrong++;
+      end
+    end
+    for (int set = 0; set < int'(AKM_POINTER_SETS); set++) begin
+      for (int i = 0; i < K; i++) begin
+        for (int v = 0; v < N * K; v++) begin
+          ind_read(akm_regs_ind_matcher(set, i, AKM_MATCHER_VOQ_POINTER, v), value);
           if (value != 0) wrong++;
-          ind_read(akm_regs_ind_matcher(i, AKM_MATCHER_VOQ_POINTER, h * K + j), value);
+        end
+        for (int r = 0; r < M; r++) begin
+          ind_read(akm_regs_ind_matcher(set, i, AKM_MATCHER_LINK_POINTER, r), value);
           if (value != 0) wrong++;
         end
       end
       for (int r = 0; r < M; r++) begin
-        ind_read(akm_regs_ind_matcher(i, AKM_MATCHER_LINK_POINTER, r), value);
-        if (value != 0) wrong++;
-      end
-    end
-    for (int r = 0; r < M; r++) begin
-      for (int j = 0; j < K; j++) begin
-        ind_read(akm_regs_ind_central(r, j), value);
-        if (value != 0) wrong++;
+        for (int j = 0; j < K; j++) begin
+          ind_read(akm_regs_ind_central(set, r, j), value);
+          if (value != 0) wrong++;
+        end
       end
     end
     if (wrong != 0) tb_fail($sformatf("%s: %0d credits, occupancies or pointers off", what, wrong));
