@@ -67,11 +67,6 @@ Failing tests
      - The throughput target above. Every other check of the runs passes.
    * - ``fault_mask_target``
      - The mask target above.
-   * - ``top_registers_crrd``, ``top_registers_cmsd``,
-       ``top_registers_crrd_og``
-     - The error log holds 32 entries (``LOG_COUNT`` reads 32 with the log
-       full), where the register reference and the register header give 64.
-       Every other register check passes.
    * - ``top_reset_irq``
      - With ``irq`` high when ``rst_n`` falls, ``irq`` stays high until the
        next rising clock edge, although the interface specification requires

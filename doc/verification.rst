@@ -716,12 +716,35 @@ elaborate.
    * - ``reset``, ``N = M = K = 4``, CRRD
      - passed
      - 34 s
+   * - ``tb_registers`` ``registers``, ``N = M = K = 4``, CRRD, CMSD (seed 2),
+       CRRD-OG (seed 3)
+     - passed, 674 unmapped and 48 misaligned addresses refused
+     - 23 to 33 s
+   * - ``tb_registers`` ``reset``, ``N = M = K = 4``, CRRD, CMSD (seed 2),
+       CRRD-OG (seed 3)
+     - passed, the first free cycle starts 4 cycles after ``rst_n`` rises
+     - 44 to 53 s
+   * - ``tb_registers`` ``reset_irq``, ``N = M = K = 4``, CRRD
+     - failed, ``irq`` high in the cycle in which ``rst_n`` falls
+     - 26 s
    * - ``hotspot``, ``N = M = K = 4``, CRRD-OG
      - passed
      - 52 s
-   * - ``fill``, ``N = M = K = 8``, CRRD
-     - passed, IM 0 held 496 of 512 cells
-     - 78 s
+   * - ``latency``, ``N = M = K = 8``, CRRD, CMSD and CRRD-OG
+     - passed, 512 cells each. The worst latency grows by one cycle per IM
+       link, from 48 cycles on link 0 to 55 on link 7. The worst case, 55
+       cycles, is a cell from port 3 (IM 0) to port 60 on link 7 with its
+       first beat in slot cycle 0, in every build.
+     - 216 to 255 s
+   * - ``stall``, ``N = M = K = 8``, CRRD, 400 slots
+     - passed, the running ports received all 12,521 cells offered to them
+     - 216 s
+   * - ``fill``, ``N = M = K = 8``, CRRD, 2,048-cell IM buffers
+     - passed, IM 0 held 1,928 cells for 32 stalled ports (bound 1,927) with
+       60 free rows in each lane, and admitted 1,155 more cells while the
+       running ports were served, with 8 and 3 free rows at the least. No
+       lane became full.
+     - 238 s
    * - ``throughput``, ``N = M = K = 8``, CRRD
      - failed, 73.79% of slot capacity
      - 360 s
@@ -784,7 +807,9 @@ is built from the C register header through ``akm_regs_pkg``.
        every register address plus 1, 2 and 3 is read and written with zero.
        Indirect reads and writes go to a counter and to space 0, which no unit
        owns. Cells with a bad CRC, one every two slots, set the EVENT and
-       LOG_OVERFLOW causes, and every IRQ_ENABLE pattern is written.
+       LOG_OVERFLOW causes, and every IRQ_ENABLE pattern is written. The
+       CM_MASKED and THRESHOLD causes need link errors and are not set in
+       this testbench, so their enables are tried with the causes clear.
      - Reset values, read-back values with reserved bits at zero, no effect
        of writes to RO registers, to W1C bits that are clear and of zeros to
        W1C bits that are set, RESYNC_CTRL reading zero, whole-word writes
