@@ -725,8 +725,8 @@ elaborate.
      - passed, the first free cycle starts 4 cycles after ``rst_n`` rises
      - 44 to 53 s
    * - ``tb_registers`` ``reset_irq``, ``N = M = K = 4``, CRRD
-     - failed, ``irq`` high in the cycle in which ``rst_n`` falls
-     - 26 s
+     - passed, ``irq`` low from the moment ``rst_n`` falls
+     - 11 s
    * - ``hotspot``, ``N = M = K = 4``, CRRD-OG
      - passed
      - 52 s
@@ -746,11 +746,12 @@ elaborate.
        lane became full.
      - 238 s
    * - ``throughput``, ``N = M = K = 8``, CRRD
-     - failed, 73.79% of slot capacity
+     - passed, 94.59% of slot capacity (transaction model alone 94.60%), no
+       schedule mismatch over 1.34 million cells
      - 360 s
    * - ``throughput``, ``N = M = K = 8``, CMSD
-     - failed, 73.43% of slot capacity
-     - 368 s
+     - passed, 94.80% of slot capacity
+     - 464 s on a loaded machine
    * - ``throughput``, ``N = M = K = 8``, CRRD-OG
      - passed, 94.97% of slot capacity
      - 164 s
