@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and recomputed its budgets. A
-second reading of the plan later added the cases C1 to C4. Each row gives the
+second reading of the plan later added the cases C1 to C4, and the review of
+the change to two pointer sets and 2,048-cell input buffers added R15 to R18,
+with R13 and R14 revised. Each row gives the
 failing case, its severity, the fix and the test or run that covers it. The
 status column says whether that test exists in the regression and passes, as
 of the last ``make test``.
@@ -124,19 +126,26 @@ of the last ``make test``.
        (``top_throughput_*``, ``top_single_8``) with the crossbar checker.
      - exists, passes
    * - R13
-     - With the one-slot pointer lag the reference's examples reproduce only
-       from suitable initial states.
+     - With one pointer set shared by consecutive matchings, the reference's
+       examples reproduced only from suitable initial states, and the CRRD
+       example only with one cell per VOQ.
      - note
-     - The directed tests preload the pointers and say so.
-     - ``ex_crrd_example``, ``ex_cmsd_example``, ``ex_crrd_og_example`` and
-       the matcher unit tests ``matcher_*_example``.
+     - With a pointer set per matching parity each set reproduces its
+       figure in its first matching whatever the number of cells. The tests
+       preload both sets alike (R18). The CRRD-OG example preloads
+       P_C(0,1) = 2, because figure 8 gives no pointer values.
+     - ``ex_crrd_example`` (also with three cells per VOQ),
+       ``ex_cmsd_example``, ``ex_crrd_og_example``, ``model_examples`` and the
+       matcher unit tests ``matcher_*_example``.
      - exists, passes
    * - R14
      - No throughput figure existed for the one-slot pointer lag.
      - note
      - The transaction model runs alone at 95% load for all three schemes.
-     - Model-only throughput runs, results in the verification document.
-     - run: CRRD 71.8%, CMSD 77.0%, CRRD-OG 95.0%
+     - Model-only throughput runs (rows ``model_throughput_*``), results in
+       the verification document.
+     - run: one pointer set CRRD 71.8%, CMSD 77.0%, CRRD-OG 95.0%; two
+       sets and 2,048 cells per IM 94.60%, 94.88%, 95.04%
    * - C1
      - A CM whose grants all have bad parity (or are stuck at zero) is never
        masked. Its VOQ keeps matching the same link and losing.
@@ -170,4 +179,49 @@ of the last ``make test``.
        has free rows. ``VOQ_LIMIT`` resets to 128.
      - ``top_stall`` (one stalled output while the others run) and
        ``top_fill`` (half of the outputs stalled).
+     - exists, passes
+   * - R15
+     - With one pointer set, phase 1 of matching ``m+1`` repeats the choices
+       of matching ``m`` on pointers without its grants, so CRRD and CMSD
+       lose their desynchronization (73.8% and 73.4% measured at 95% load).
+       With two sets but 512 cells per IM, CRRD gives 87.2%.
+     - serious
+     - A pointer set per matching parity in every arbiter, and 2,048 cells
+       per IM.
+     - ``top_throughput_crrd``, ``top_throughput_cmsd``,
+       ``top_throughput_crrd_og``, ``ex_set_alternation`` and the matcher
+       unit tests ``matcher_*_set_alternation``.
+     - exists, passes (94.59%, 94.80%, 94.97%)
+   * - R16
+     - A 4:1 macro select stage on the 1,024-row IM banks moves the first
+       output beat of the worst case from 56 to 57 cycles. The earlier
+       latency test did not sweep the IM links.
+     - serious
+     - No added stage. The macro pair is known at the reader's beat 0, and
+       its one-hot select is registered at the read edge with the macro
+       address.
+     - ``top_latency_crrd``, ``top_latency_cmsd``, ``top_latency_crrd_og``
+       (every IM link by preloaded P_V, every egress port and arrival phase)
+       and ``top_single_8``.
+     - exists, passes (worst 55 cycles, on link 7)
+   * - R17
+     - Free lists threaded through the next-pointer array need two reads and
+       two writes in a cycle when a writer allocates, a reader dequeues and
+       another reader frees, which a 1R1W register file cannot do.
+     - minor
+     - A free FIFO per lane, separate from the next pointers, each array
+       1R1W, and fresh rows from a counter after reset instead of a reset
+       fill.
+     - Cell buffer unit tests at 2,048 cells (``buffer_im_*``, every writer
+       and reader busy), and the bounded cell buffer proof with its cover of
+       the handover from the counter to the FIFO.
+     - exists, passes
+   * - R18
+     - A worked-example test that preloads only set 0 reproduces its figure
+       only when the first enabled matching is even, which software cannot
+       choose.
+     - note
+     - The tests preload both sets alike and read the after-state from the
+       set that moved.
+     - ``ex_crrd_example``, ``ex_cmsd_example``, ``ex_crrd_og_example``.
      - exists, passes

@@ -748,7 +748,7 @@ elaborate.
    * - ``throughput``, ``N = M = K = 8``, CRRD
      - passed, 94.59% of slot capacity (transaction model alone 94.60%), no
        schedule mismatch over 1.34 million cells
-     - 360 s
+     - not recorded
    * - ``throughput``, ``N = M = K = 8``, CMSD
      - passed, 94.80% of slot capacity
      - 464 s on a loaded machine
