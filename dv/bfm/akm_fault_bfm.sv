@@ -38,6 +38,8 @@ module akm_fault_bfm
     int          target;
     int          slot;
     int          tag;
+    int          source;
+    int          data_slot;
   } fault_record_t;
 
   fault_record_t                        records              [$];
@@ -48,6 +50,8 @@ module akm_fault_bfm
   int                                   grant_budget = 0;
   logic          [  SchedLinks-1:0]     grant_links = '0;
   bit                                   grant_regular_only = 0;
+  int                                   grant_first_slot = 0;
+  int                                   grant_last_slot = -1;
   int                                   accept_budget = 0;
   logic          [  SchedLinks-1:0]     accept_links = '0;
   int                                   notice_budget = 0;
@@ -59,7 +63,7 @@ module akm_fault_bfm
   logic          [CentralLinks-1:0]     crc_links = '0;
   int                                   source_budget = 0;
   logic          [CentralLinks-1:0]     source_links = '0;
-  int                                   idle_link = -1;
+  logic          [CentralLinks-1:0]     idle_links = '0;
   int                                   idle_first_slot = 0;
   int                                   idle_last_slot = 0;
   int                                   copy_budget = 0;
@@ -92,12 +96,15 @@ module akm_fault_bfm
     return 1;
   endfunction
 
-  function automatic void note(fault_kind_e kind, int target, int tag);
+  function automatic void note(fault_kind_e kind, int target, int tag, int source = -1,
+                              int data_slot = -1);
     fault_record_t record;
     record.kind = kind;
     record.target = target;
     record.slot = int'(slot_number);
     record.tag = tag;
+    record.source = source;
+    record.data_slot = data_slot;
     records.push_back(record);
   endfunction
 
@@ -108,16 +115,23 @@ module akm_fault_bfm
     return total;
   endfunction
 
+  function automatic bit grant_slot_armed();
+    return int'(slot_number) >= grant_first_slot &&
+        (grant_last_slot < 0 || int'(slot_number) <= grant_last_slot);
+  endfunction
+
   task automatic disarm();
     request_budget = 0;
     grant_budget   = 0;
+    grant_first_slot = 0;
+    grant_last_slot = -1;
     accept_budget  = 0;
     notice_budget  = 0;
     credit_budget  = 0;
     crc_budget     = 0;
     source_budget  = 0;
     copy_budget    = 0;
-    idle_link      = -1;
+    idle_links     = '0;
   endtask
 
   task automatic corrupt_requests(logic [SchedLinks-1:0] links, int budget);
@@ -128,7 +142,19 @@ module akm_fault_bfm
   task automatic corrupt_grants(logic [SchedLinks-1:0] links, int budget, bit regular_only = 0);
     grant_links = links;
     grant_regular_only = regular_only;
+    grant_first_slot = 0;
+    grant_last_slot = -1;
     grant_budget = budget;
+  endtask
+
+  // every grant on the links in phase-2 slots first to last
+  task automatic corrupt_grants_in_slots(logic [SchedLinks-1:0] links, int first_slot,
+                                         int last_slot, bit regular_only = 0);
+    grant_links = links;
+    grant_regular_only = regular_only;
+    grant_first_slot = first_slot;
+    grant_last_slot = last_slot;
+    grant_budget = -1;
   endtask
 
   task automatic corrupt_accepts(logic [SchedLinks-1:0] links, int budget);
@@ -159,9 +185,18 @@ module akm_fault_bfm
 
   // LC(r,j) carries nothing for the cells of data slots first to last
   task automatic hold_idle(int link, int first_slot, int last_slot);
+    hold_idle_links(CentralLinks'(1) << link, first_slot, last_slot);
+  endtask
+
+  // every output of CM(r) idle, a failed central module
+  task automatic hold_central_idle(int central, int first_slot, int last_slot);
+    hold_idle_links({K{1'b1}} << (central * K), first_slot, last_slot);
+  endtask
+
+  task automatic hold_idle_links(logic [CentralLinks-1:0] links, int first_slot, int last_slot);
     idle_first_slot = first_slot;
     idle_last_slot = last_slot;
-    idle_link = link;
+    idle_links = links;
   endtask
 
   // the next cells on LC(r,j) also appear on the idle LC(r,j')
@@ -220,7 +255,7 @@ module akm_fault_bfm
     always @(negedge clk) begin
       if (!in_reset && slot_cycle == SlotCycleWidth'(GrantCycle) && grant_links[l] &&
           sched_link[l].grant.valid && !(grant_regular_only && sched_link[l].grant.open) &&
-          take(grant_budget)) begin
+          grant_slot_armed() && take(grant_budget)) begin
         grant_bad = sched_link[l].grant;
         grant_bad.parity = !grant_bad.parity;
         note(FaultGrant, l, 0);
@@ -327,7 +362,7 @@ module akm_fault_bfm
 
     // whole cell times of the link, from beat 0 of the first slot to beat 7 of the last
     always @(negedge clk) begin
-      if (!in_reset && idle_link == l) begin
+      if (!in_reset && idle_links[l]) begin
         start = idle_first_slot * SlotCycles + Central + ImToCmOutLatency;
         stop  = idle_last_slot * SlotCycles + Central + ImToCmOutLatency + CellBeats - 1;
         // force from the rising edge that opens the first cell time, so that every
@@ -337,12 +372,12 @@ module akm_fault_bfm
           #0;
           force cm_link[l].side = '0;
           force cm_link[l].data = '0;
-          while (absolute_cycle() != stop) @(negedge clk);
+          while (absolute_cycle() != stop && idle_links[l]) @(negedge clk);
           @(posedge clk);
           #0;
           release cm_link[l].side;
           release cm_link[l].data;
-          idle_link = -1;
+          idle_links[l] = 1'b0;
         end
       end
     end
@@ -374,12 +409,12 @@ module akm_fault_bfm
       always @(negedge clk) begin
         int slot;
         int om;
-        if (!in_reset && idle_link >= 0 && idle_link / K == r && im_link[i*M+r].side.valid &&
-            im_link[i*M+r].side.first) begin
+        if (!in_reset && im_link[i*M+r].side.valid && im_link[i*M+r].side.first) begin
           slot = (absolute_cycle() - r - ImToLinkLatency) / SlotCycles;
           om = int'(im_link[i*M+r].data[5:3]);
-          if (om == idle_link % K && slot >= idle_first_slot && slot <= idle_last_slot) begin
-            note(FaultLinkIdle, idle_link, int'(im_link[i*M+r].data[TagBit+:32]));
+          if (om < K && idle_links[r*K+om] && slot >= idle_first_slot && slot <= idle_last_slot)
+          begin
+            note(FaultLinkIdle, r * K + om, int'(im_link[i*M+r].data[TagBit+:32]), i, slot);
           end
         end
       end
