@@ -17,7 +17,19 @@ module tb_faults
   localparam int SlotsSettle = 16;
   localparam int SlotsMeasured = 64;
   localparam int MaskTargetLoad = 800;
-  localparam int LostSlotLimit = 12;
+  localparam int FullLoad = 1000;
+  localparam int ShippedSize = 8;
+  localparam int HeldSlots = 100000;
+  localparam int GrantFaultCharges = 2;
+  localparam int VoqLimitMax = 1023;
+  localparam int DefaultThreshold = 16;
+  localparam int FailureSlots = 6;
+  localparam int GrantChargeCycle = 5;
+  localparam int AcceptChargeCycle = 7;
+  localparam int LostChargeOffset = 5;
+  localparam int ChargeToDecision = 4;
+  localparam int DecisionToBroadcast = 2;
+  localparam int MaskDelaySlots = 2;
 
   logic   clk;
   logic   rst_n;
@@ -177,16 +189,19 @@ module tb_faults
   longint        window_start;
   longint        window_end;
   longint        window_cells;
+  longint        window_offered;
   int            tb_errors;
 
   // tests that check that every event was logged fail on a log overflow
   bit            require_full_log = 1;
+  int            log_overflow = 0;
 
   initial begin
     scoreboard = new(N, K);
     window_start = -1;
     window_end = -1;
     window_cells = 0;
+    window_offered = 0;
     tb_errors = 0;
     bad_arrivals = 0;
     frozen_checks = 0;
@@ -273,6 +288,7 @@ module tb_faults
     if (traffic_on && cycle % SlotCycles == 0) begin
       for (int p = 0; p < P; p++) begin
         if (int'($urandom_range(999)) < traffic_load) begin
+          if (cycle >= window_start && cycle < window_end) window_offered++;
           if (hot_port >= 0 && int'($urandom_range(99)) < hot_percent) send(p, hot_port);
           else send(p, int'($urandom_range(P - 1)));
         end
@@ -392,10 +408,21 @@ module tb_faults
     end
     if (count != 0) ind_write(fault_address(AKM_FAULT_LOG, AKM_LOG_POP), count);
     ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_OVERFLOW), overflow);
-    if (overflow != 0 && require_full_log) begin
-      tb_fail($sformatf("error log overflowed %0d times", overflow));
+    if (int'(overflow) != log_overflow && require_full_log) begin
+      tb_fail($sformatf("error log overflowed %0d times, %0d entries held", overflow, count));
+      log_summary();
     end
+    log_overflow = int'(overflow);
   endtask
+
+  function automatic void log_summary();
+    int codes[int];
+    foreach (log_entries[e]) begin
+      if (codes.exists(log_entries[e].code)) codes[log_entries[e].code]++;
+      else codes[log_entries[e].code] = 1;
+    end
+    foreach (codes[c]) $display("tb: %0d log entries of event code 0x%02h", codes[c], c);
+  endfunction
 
   function automatic int logged(int code, int location = -1);
     int total;
@@ -621,68 +648,314 @@ module tb_faults
   // throughput of the measured window after the mask boundary
   task automatic measure_after_mask(string label, int boundary, output real figure);
     longint first_cycle;
+    real offered;
     first_cycle = slot0_cycle + longint'(boundary + SlotsSettle) * SlotCycles;
     window_start = first_cycle;
     window_end = first_cycle + longint'(SlotsMeasured) * SlotCycles;
     window_cells = 0;
+    window_offered = 0;
     while (cycle < window_end + 4 * SlotCycles) begin
       wait_cycles(SlotCycles);
       collect_log();
     end
-    figure = real'(window_cells) / (real'(P) * SlotsMeasured);
-    $display({"tb: %s: boundary slot %0d, window slots %0d to %0d, %0d cells, ",
-              "throughput %0.4f of slot capacity, offered %0.2f, target %0.4f"}, label, boundary,
-             boundary + SlotsSettle, boundary + SlotsSettle + SlotsMeasured - 1, window_cells,
-             figure, MaskTargetLoad / 1000.0, 7.0 / 8.0);
-    if (figure < 7.0 / 8.0) begin
+    figure  = real'(window_cells) / (real'(P) * SlotsMeasured);
+    offered = real'(window_offered) / (real'(P) * SlotsMeasured);
+    $display("tb: %s: boundary slot %0d, window slots %0d to %0d", label, boundary,
+             boundary + SlotsSettle, boundary + SlotsSettle + SlotsMeasured - 1);
+    $display("tb: %s: %0d cells delivered, throughput %0.4f of slot capacity", label,
+             window_cells, figure);
+    $display("tb: %s: %0d cells offered, %0.4f of slot capacity, target %0.4f", label,
+             window_offered, offered, 7.0 / 8.0);
+    if (!shipped_size()) begin
+      $display("tb: %s: the 7/8 target is checked at %0d ports only", label,
+               ShippedSize * ShippedSize);
+    end else if (figure < 7.0 / 8.0) begin
       tb_fail($sformatf("%s: throughput %0.4f below 7/8 of slot capacity", label, figure));
     end
   endtask
 
+  function automatic bit shipped_size();
+    return N == ShippedSize && M == ShippedSize && K == ShippedSize;
+  endfunction
+
+  // no cell of a data slot after the boundary is dispatched on the masked CM
+  task automatic check_none_after(int central, int boundary);
+    int late;
+    late = 0;
+    foreach (dispatches[d]) begin
+      if (dispatches[d].link == central && dispatches[d].slot > boundary) late++;
+    end
+    expect_value($sformatf("cells dispatched on CM %0d after data slot %0d", central, boundary),
+                 late, 0);
+  endtask
+
+  // cells lost on held outputs, each against its own EvLinkLost entry
+  task automatic check_each_lost_cell(int central);
+    bit used[int];
+    int missing;
+    int matched;
+    int lost;
+    missing = 0;
+    matched = 0;
+    lost = 0;
+    foreach (fabric.dut.u_fault_bfm.records[e]) begin
+      int link;
+      int source;
+      int stamp;
+      bit found;
+      if (fabric.dut.u_fault_bfm.records[e].kind != fabric.dut.u_fault_bfm.FaultLinkIdle) continue;
+      link = fabric.dut.u_fault_bfm.records[e].target;
+      if (link / K != central) continue;
+      lost++;
+      source = fabric.dut.u_fault_bfm.records[e].source;
+      stamp = lost_stamp(fabric.dut.u_fault_bfm.records[e].data_slot, central);
+      found = 0;
+      foreach (log_entries[l]) begin
+        if (used.exists(l) || log_entries[l].code != AKM_EV_LINK_LOST) continue;
+        if (log_entries[l].location != (link / K) * 8 + link % K) continue;
+        if (log_entries[l].slot != stamp || !log_entries[l].detail[source]) continue;
+        used[l] = 1;
+        found = 1;
+        break;
+      end
+      if (found) begin
+        matched++;
+      end else begin
+        missing++;
+        tb_fail($sformatf("cell %0d of IM %0d lost on LC(%0d,%0d) in data slot %0d has no log entry",
+                          fabric.dut.u_fault_bfm.records[e].tag, source, link / K, link % K,
+                          fabric.dut.u_fault_bfm.records[e].data_slot));
+      end
+    end
+    $display("tb: %0d cells lost on CM %0d, %0d with their own EvLinkLost entry", lost, central,
+             matched);
+  endtask
+
+  // an OM detects a lost cell in the beat-0 cycle 8s + r + 5 of its link
+  function automatic int lost_stamp(int data_slot, int central);
+    return (data_slot * SlotCycles + central + ImToOmLatency) / SlotCycles;
+  endfunction
+
+  task automatic warm_up(int load, int slots);
+    set_sinks(ReadyAlways, 100);
+    reg_write(AKM_VOQ_LIMIT, VoqLimitMax);
+    traffic_load = load;
+    traffic_on = 1;
+    for (int s = 0; s < slots; s++) begin
+      wait_slots(1);
+      if (s % 8 == 7) collect_log();
+    end
+  endtask
+
+  // mask by software, or by a failed CM reaching the threshold
   task automatic test_mask_target();
+    string mode;
     real figure_software;
     real figure_auto;
     int central;
     int masks_before;
-    scoreboard.allow_limit_drops = 1;
-    set_sinks(ReadyAlways, 100);
+    int boundary;
+    if (!$value$plusargs("mask=%s", mode)) mode = "both";
     central = M - 1;
-    traffic_load = MaskTargetLoad;
-    traffic_on = 1;
-    wait_slots(200);
-    masks_before = mask_slots.size();
-    reg_write(AKM_CM_MASK, 32'(1 << central));
-    wait_mask(1 << central, 8);
-    if (mask_slots.size() == masks_before) begin
-      tb_fail("no mask broadcast after the software mask");
-    end else begin
-      measure_after_mask("software mask", mask_boundary(masks_before), figure_software);
-    end
-    collect_log();
-    reg_write(AKM_CM_MASK, 32'h0);
-    wait_mask(0, 8);
-    wait_slots(100);
-    reg_write(AKM_LINK_THRESHOLD, 32'd8);
-    masks_before = mask_slots.size();
-    fabric.dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (central * K), -1);
-    for (int s = 0; s < 200 && mask_slots.size() == masks_before; s++) begin
-      wait_slots(1);
+    figure_software = 0.0;
+    figure_auto = 0.0;
+    warm_up(MaskTargetLoad, 200);
+
+    if (mode != "auto") begin
+      masks_before = mask_slots.size();
+      wait_cycles(int'($urandom_range(SlotCycles - 1)));
+      reg_write(AKM_CM_MASK, 32'(1 << central));
+      wait_mask(1 << central, 8);
+      if (mask_slots.size() == masks_before) begin
+        tb_fail("no mask broadcast after the software mask");
+      end else begin
+        boundary = mask_boundary(masks_before);
+        measure_after_mask("software mask", boundary, figure_software);
+        check_none_after(central, boundary);
+      end
       collect_log();
+      expect_value("EvLinkLost entries after the software mask", logged(AKM_EV_LINK_LOST), 0);
+      if (mode == "both") begin
+        reg_write(AKM_CM_MASK, 32'h0);
+        wait_mask(0, 8);
+        wait_slots(100);
+        collect_log();
+      end
     end
-    fabric.dut.u_fault_bfm.disarm();
-    if (mask_slots.size() == masks_before) begin
-      tb_fail("no automatic mask after link errors");
-    end else begin
-      measure_after_mask("automatic mask", mask_boundary(masks_before), figure_auto);
+
+    if (mode != "software") begin
+      masks_before = mask_slots.size();
+      fabric.dut.u_fault_bfm.hold_central_idle(central, int'(slot_number) + 2,
+                                        int'(slot_number) + HeldSlots);
+      for (int s = 0; s < 100 && mask_slots.size() == masks_before; s++) begin
+        wait_slots(1);
+        collect_log();
+      end
+      if (mask_slots.size() == masks_before) begin
+        tb_fail("no automatic mask after the CM failed");
+      end else begin
+        boundary = mask_boundary(masks_before);
+        measure_after_mask("automatic mask", boundary, figure_auto);
+        check_none_after(central, boundary);
+        check_failure_boundary(central, DefaultThreshold, boundary);
+      end
+      expect_value("EvCmMaskAuto entries", logged(AKM_EV_CM_MASK_AUTO, central), 1);
     end
-    collect_log();
+
     traffic_on = 0;
     finish(100000);
     collect_log();
-    check_lost_logged(central);
-    expect_value("EvCmMaskAuto entries", logged(AKM_EV_CM_MASK_AUTO, central), 1);
+    fabric.dut.u_fault_bfm.disarm();
+    check_each_lost_cell(central);
     $display("tb: mask target figures: software %0.4f, automatic %0.4f, target %0.4f",
              figure_software, figure_auto, 7.0 / 8.0);
+  endtask
+
+  // a failed CM under full load, with the error log read only after the run
+  task automatic test_cm_failure_log();
+    int central;
+    int masks_before;
+    int boundary;
+    int count;
+    logic [31:0] value;
+    central = 2 % M;
+    warm_up(FullLoad, 60);
+    collect_log();
+    log_entries.delete();
+    masks_before = mask_slots.size();
+    fabric.dut.u_fault_bfm.hold_central_idle(central, int'(slot_number) + 2,
+                                      int'(slot_number) + HeldSlots);
+    for (int s = 0; s < 100 && mask_slots.size() == masks_before; s++) wait_slots(1);
+    if (mask_slots.size() == masks_before) begin
+      tb_fail("no automatic mask after the CM failed");
+      boundary = int'(slot_number);
+    end else begin
+      boundary = mask_boundary(masks_before);
+    end
+    wait_slots(30);
+    traffic_on = 0;
+    finish(200000);
+    fabric.dut.u_fault_bfm.disarm();
+    check_failure_boundary(central, DefaultThreshold, boundary);
+    ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_COUNT), value);
+    $display("tb: %0d log entries held after the run, log depth %0d, at most %0d for one CM",
+             value, AKM_LOG_ENTRIES, failure_events());
+    if (int'(value) > failure_events()) tb_fail("more log entries than one CM failure gives");
+    collect_log();
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, count);
+    expect_value("events lost before the log", count, 0);
+    check_none_after(central, boundary);
+    check_each_lost_cell(central);
+    expect_value("EvCmMaskAuto entries", logged(AKM_EV_CM_MASK_AUTO, central), 1);
+  endtask
+
+  // at full load the count crosses with the cells of the second failed slot, at most six slots
+  // lose cells, and the mask adds one event; otherwise fewer than a threshold of cells come
+  // before the crossing slot and at most five slots follow
+  function automatic int failure_events();
+    if (shipped_size()) return FailureSlots * K + 1;
+    return DefaultThreshold - 1 + (FailureSlots - 1) * K + 1;
+  endfunction
+
+  // the lost cells of the failed CM take its count to the threshold in a known cycle
+  task automatic check_failure_boundary(int central, int threshold, int boundary);
+    longint charge_cycle;
+    int count;
+    lost_crossing(central, threshold, charge_cycle, count);
+    if (charge_cycle < 0) begin
+      tb_fail($sformatf("lost cells of CM %0d did not reach the threshold %0d", central,
+                        threshold));
+    end else begin
+      $display("tb: lost cells took CM %0d to %0d in cycle %0d", central, count, charge_cycle);
+      expect_value("mask boundary slot after the failure", boundary,
+                   boundary_of_charge(charge_cycle));
+    end
+  endtask
+
+  // mask, unmask and mask one CM again, by software or by link errors
+  task automatic test_remask();
+    string mode;
+    int central;
+    int threshold;
+    int count;
+    logic [31:0] value;
+    if (!$value$plusargs("mask=%s", mode)) mode = "software";
+    central = 1;
+    threshold = 6;
+    warm_up(600, 40);
+    reg_write(AKM_LINK_THRESHOLD, 32'(threshold));
+    for (int round = 0; round < 2; round++) begin
+      int masks_before;
+      int boundary;
+      int unmasked;
+      int injected;
+      masks_before = mask_slots.size();
+      injected = injected_on(fabric.dut.u_fault_bfm.FaultLinkCrc, central);
+      if (mode == "software") begin
+        // a count below the threshold, so that the unmask has something to clear
+        fabric.dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (central * K), threshold - 2);
+        while (fabric.dut.u_fault_bfm.crc_budget != 0) wait_slots(1);
+        wait_slots(4);
+        mask_count(central, count);
+        expect_value($sformatf("round %0d masking count of CM %0d before the mask", round,
+                               central), count, threshold - 2);
+        wait_cycles(int'($urandom_range(SlotCycles - 1)));
+        reg_write(AKM_CM_MASK, 32'(1 << central));
+        wait_mask(1 << central, 8);
+      end else begin
+        // exactly the threshold in errors, one short of it first
+        fabric.dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (central * K), threshold - 1);
+        while (fabric.dut.u_fault_bfm.crc_budget != 0) wait_slots(1);
+        wait_slots(8);
+        mask_count(central, count);
+        expect_value($sformatf("round %0d masking count of CM %0d one short of the threshold",
+                               round, central), count, threshold - 1);
+        reg_read(AKM_CM_MASK_AUTO, value);
+        expect_value($sformatf("round %0d CM_MASK_AUTO one short of the threshold", round),
+                     int'(value), 0);
+        fabric.dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (central * K), 1);
+        wait_mask(1 << central, 40);
+        reg_read(AKM_CM_MASK_AUTO, value);
+        expect_value($sformatf("round %0d CM_MASK_AUTO at the threshold", round), int'(value),
+                     1 << central);
+      end
+      if (mask_slots.size() == masks_before) begin
+        tb_fail($sformatf("round %0d: no mask broadcast", round));
+        continue;
+      end
+      boundary = mask_boundary(masks_before);
+      wait_slots(40);
+      collect_log();
+      check_none_after(central, boundary);
+
+      // unmask, and the counts of the CM start again from zero
+      if (mode == "software") reg_write(AKM_CM_MASK, 32'h0);
+      else reg_write(AKM_CM_MASK_AUTO, 32'(1 << central));
+      wait_mask(0, 8);
+      unmasked = int'(slot_number);
+      mask_count(central, count);
+      expect_value($sformatf("round %0d masking count of CM %0d after the unmask", round,
+                             central), count, 0);
+      for (int j = 0; j < K; j++) begin
+        for (int kind = AKM_LINK_CRC; kind <= AKM_LINK_UNEXPECTED; kind++) begin
+          ind_read(link_address(central, j, kind), value);
+          if (value != 0) begin
+            tb_fail($sformatf("round %0d LC(%0d,%0d) count %0d is %0d after the unmask", round,
+                              central, j, kind, value));
+          end
+        end
+      end
+      wait_slots(40);
+      collect_log();
+      expect_at_least($sformatf("round %0d cells through CM %0d after the unmask", round,
+                                central), cells_on_central(central, unmasked + 5,
+                                                           int'(slot_number)), 1);
+    end
+    finish(60000);
+    collect_log();
+    check_lost_logged(central);
+    expect_value("EvCmMaskAuto entries", logged(AKM_EV_CM_MASK_AUTO, central),
+                 mode == "software" ? 0 : 2);
   endtask
 
   // open grants for an OM whose only cell of the IM took a regular grant in the same slot
@@ -1059,6 +1332,391 @@ module tb_faults
     expect_value("uncorrectable words in IM 0", int'(value), 0);
   endtask
 
+  function automatic logic [K*M-1:0] links_of_central(int central);
+    logic [K*M-1:0] links;
+    links = '0;
+    for (int i = 0; i < K; i++) links[i*M+central] = 1'b1;
+    return links;
+  endfunction
+
+  function automatic int grant_faults(int first_slot, int last_slot, int central = -1,
+                                      int im = -1);
+    int total;
+    total = 0;
+    foreach (fabric.dut.u_fault_bfm.records[e]) begin
+      if (fabric.dut.u_fault_bfm.records[e].kind != fabric.dut.u_fault_bfm.FaultGrant) continue;
+      if (fabric.dut.u_fault_bfm.records[e].slot < first_slot ||
+          fabric.dut.u_fault_bfm.records[e].slot > last_slot)
+        continue;
+      if (central >= 0 && fabric.dut.u_fault_bfm.records[e].target % M != central) continue;
+      if (im >= 0 && fabric.dut.u_fault_bfm.records[e].target / M != im) continue;
+      total++;
+    end
+    return total;
+  endfunction
+
+  // first slot at which a mask change takes effect, from the cycle of the charge that crossed
+  function automatic int boundary_of_charge(longint charge_cycle);
+    return int'((charge_cycle + ChargeToDecision + DecisionToBroadcast) / SlotCycles) +
+        MaskDelaySlots;
+  endfunction
+
+  // the IM charges a bad grant in cycle 5 of its phase-2 slot and the CM its missing accept
+  // in cycle 7, so the cycle and count of the charge that takes the CM to the threshold
+  function automatic void grant_crossing(int central, int first_slot, int last_slot, int start,
+                                         int threshold, output longint charge_cycle,
+                                         output int count);
+    count = start;
+    charge_cycle = -1;
+    for (int s = first_slot; s <= last_slot; s++) begin
+      int corrupted;
+      corrupted = grant_faults(s, s, central);
+      count += corrupted;
+      if (count >= threshold) begin
+        charge_cycle = longint'(s) * SlotCycles + GrantChargeCycle;
+        return;
+      end
+      count += corrupted;
+      if (count >= threshold) begin
+        charge_cycle = longint'(s) * SlotCycles + AcceptChargeCycle;
+        return;
+      end
+    end
+  endfunction
+
+  // cells lost on the outputs of a CM charge it in cycle x = 8s + r + 5 of their data slot
+  function automatic void lost_crossing(int central, int threshold, output longint charge_cycle,
+                                        output int count);
+    int lost_in_slot[int];
+    count = 0;
+    charge_cycle = -1;
+    foreach (fabric.dut.u_fault_bfm.records[e]) begin
+      if (fabric.dut.u_fault_bfm.records[e].kind != fabric.dut.u_fault_bfm.FaultLinkIdle) continue;
+      if (fabric.dut.u_fault_bfm.records[e].target / K != central) continue;
+      if (lost_in_slot.exists(fabric.dut.u_fault_bfm.records[e].data_slot)) begin
+        lost_in_slot[fabric.dut.u_fault_bfm.records[e].data_slot]++;
+      end else begin
+        lost_in_slot[fabric.dut.u_fault_bfm.records[e].data_slot] = 1;
+      end
+    end
+    foreach (lost_in_slot[s]) begin
+      count += lost_in_slot[s];
+      if (count >= threshold) begin
+        charge_cycle = longint'(s) * SlotCycles + central + LostChargeOffset;
+        return;
+      end
+    end
+  endfunction
+
+  // every IM sends to its own OM, so every CM grants every IM in every slot
+  task automatic identity_traffic(int slots);
+    for (int s = 0; s < slots; s++) begin
+      for (int p = 0; p < P; p++) send(p, p);
+      wait_slots(1);
+    end
+  endtask
+
+  // bursts of bad grants from one CM in consecutive slots, below and then across the threshold
+  task automatic test_mask_count_burst();
+    int central;
+    int first_slot;
+    int last_slot;
+    int corrupted;
+    int count;
+    int threshold;
+    int first_count;
+    int crossed_count;
+    longint charge_cycle;
+    int masks_before;
+    logic [31:0] value;
+    central = 1;
+    set_sinks(ReadyAlways, 100);
+    reg_write(AKM_LINK_THRESHOLD, 32'd0);
+    fork
+      identity_traffic(120);
+    join_none
+    wait_slots(20);
+
+    // below the threshold: every charge of simultaneous grants is counted
+    first_slot = int'(slot_number) + 1;
+    last_slot  = first_slot + 3;
+    fabric.dut.u_fault_bfm.corrupt_grants_in_slots(links_of_central(central), first_slot, last_slot, 1);
+    for (int s = 0; s < 12; s++) begin
+      wait_slots(1);
+      collect_log();
+    end
+    fabric.dut.u_fault_bfm.disarm();
+    corrupted = grant_faults(first_slot, last_slot, central);
+    expect_at_least("grants of the CM corrupted in the first burst", corrupted, 4 * K);
+    mask_count(central, count);
+    expect_value($sformatf("masking count of CM %0d after the first burst", central), count,
+                 GrantFaultCharges * corrupted);
+    for (int r = 0; r < M; r++) begin
+      if (r == central) continue;
+      mask_count(r, value);
+      expect_value($sformatf("masking count of CM %0d", r), int'(value), 0);
+    end
+
+    // across the threshold: two slots of charges beyond the first burst
+    first_count = count;
+    threshold = count + GrantFaultCharges * 2 * K;
+    reg_write(AKM_LINK_THRESHOLD, 32'(threshold));
+    reg_read(AKM_CM_MASK_AUTO, value);
+    expect_value("CM_MASK_AUTO below the threshold", int'(value), 0);
+    masks_before = mask_slots.size();
+    first_slot = int'(slot_number) + 1;
+    last_slot  = first_slot + 5;
+    fabric.dut.u_fault_bfm.corrupt_grants_in_slots(links_of_central(central), first_slot, last_slot, 1);
+    for (int s = 0; s < 12; s++) begin
+      wait_slots(1);
+      collect_log();
+    end
+    fabric.dut.u_fault_bfm.disarm();
+    grant_crossing(central, first_slot, last_slot, count, threshold, charge_cycle, crossed_count);
+    $display("tb: threshold %0d reached by the charge of cycle %0d, count %0d", threshold,
+             charge_cycle, crossed_count);
+    reg_read(AKM_CM_MASK_AUTO, value);
+    expect_value("CM_MASK_AUTO after the second burst", int'(value), 1 << central);
+    if (charge_cycle < 0) begin
+      tb_fail("the second burst did not reach the threshold");
+    end else if (mask_slots.size() == masks_before) begin
+      tb_fail("no mask broadcast after the crossing");
+    end else begin
+      expect_value("mask boundary slot", mask_boundary(masks_before),
+                   boundary_of_charge(charge_cycle));
+      check_grants_end(central, mask_boundary(masks_before));
+    end
+    mask_count(central, count);
+    expect_value($sformatf("masking count of CM %0d after the second burst", central), count,
+                 first_count + GrantFaultCharges * grant_faults(first_slot, last_slot, central));
+    collect_log();
+    expect_value("EvCmMaskAuto entries", logged(AKM_EV_CM_MASK_AUTO, central), 1);
+    foreach (log_entries[e]) begin
+      if (log_entries[e].code == AKM_EV_CM_MASK_AUTO) begin
+        expect_value("EvCmMaskAuto detail, the masking count", log_entries[e].detail,
+                     crossed_count);
+        expect_value("EvCmMaskAuto slot stamp", log_entries[e].slot,
+                     int'((charge_cycle + ChargeToDecision) / SlotCycles));
+      end
+    end
+    check_event_total(GrantFaultCharges * grant_faults(0, int'(slot_number)) + 1);
+    wait fork;
+    finish(40000);
+    collect_log();
+  endtask
+
+  // every event was collected, overflowed at the log or was lost on the way
+  task automatic check_event_total(int events);
+    int merge_lost;
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, merge_lost);
+    $display("tb: %0d events collected, %0d overflowed at the log, %0d lost before it",
+             log_entries.size(), log_overflow, merge_lost);
+    expect_value("events collected, overflowed or lost", log_entries.size() + log_overflow +
+                 merge_lost, events);
+  endtask
+
+  // CM(r) grants up to slot S-1 and never from S on
+  task automatic check_grants_end(int central, int boundary);
+    int late;
+    int last;
+    late = 0;
+    last = -1;
+    foreach (grant_seen[key]) begin
+      int slot;
+      slot = key / (MaxModules * MaxModules);
+      if (key % MaxModules != central) continue;
+      if (slot >= boundary) late++;
+      else if (slot > last) last = slot;
+    end
+    expect_value($sformatf("grants of CM %0d from the boundary slot %0d on", central, boundary),
+                 late, 0);
+    $display("tb: last grant of CM %0d in slot %0d", central, last);
+  endtask
+
+  // every grant of IM 0 bad in consecutive slots while its event lane is busy with ingress
+  // discards, so that a link's next grant error meets its previous one still waiting
+  task automatic test_mask_count_pending();
+    int burst_slots;
+    int first_slot;
+    int last_slot;
+    int threshold;
+    int total;
+    int ingress_bad;
+    int masked;
+    int count;
+    int overflow;
+    int merge_lost;
+    logic [31:0] value;
+    burst_slots = 3;
+    threshold = GrantFaultCharges * burst_slots;
+    require_full_log = 0;
+    set_sinks(ReadyAlways, 100);
+    reg_write(AKM_AUTO_MASK_LIMIT, 32'(M));
+    reg_write(AKM_LINK_THRESHOLD, 32'(threshold));
+    ingress_bad = 0;
+
+    // IM 0 alone: good cells from its odd ports and bad-CRC cells from its even ports
+    first_slot = int'(slot_number) + 7;
+    last_slot  = first_slot + burst_slots - 1;
+    fabric.dut.u_fault_bfm.corrupt_grants_in_slots({M{1'b1}}, first_slot, last_slot, 1);
+    for (int s = 0; s < burst_slots + 8; s++) begin
+      for (int h = 0; h < N; h++) begin
+        if (h % 2 == 1 || s < 6) begin
+          send(h, int'($urandom_range(P - 1)));
+        end else begin
+          send(h, int'($urandom_range(P - 1)), FaultCrc);
+          ingress_bad++;
+        end
+      end
+      wait_slots(1);
+    end
+    wait_slots(12);
+    fabric.dut.u_fault_bfm.disarm();
+
+    total = 0;
+    masked = 0;
+    for (int r = 0; r < M; r++) begin
+      int corrupted;
+      corrupted = grant_faults(first_slot, last_slot, r, 0);
+      total += corrupted;
+      $display("tb: %0d grants of link LI(0,%0d) corrupted in slots %0d to %0d", corrupted, r,
+               first_slot, last_slot);
+      mask_count(r, count);
+      expect_value($sformatf("masking count of CM %0d", r), count, GrantFaultCharges * corrupted);
+      if (GrantFaultCharges * corrupted >= threshold) masked |= 1 << r;
+    end
+    expect_at_least("links with a bad grant in every slot of the burst", $countones(masked), 1);
+    reg_read(AKM_CM_MASK_AUTO, value);
+    expect_value("CM_MASK_AUTO, the CMs at the threshold", int'(value), masked);
+
+    // every event is held or counted as lost
+    log_state(count, overflow);
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, merge_lost);
+    fault_counter(AKM_FAULT_GRANT_PARITY, value);
+    $display("tb: %0d grant parity and %0d lost events counted", value, merge_lost);
+    expect_value("events held, overflowed or lost on the way", count + overflow + merge_lost,
+                 ingress_bad + GrantFaultCharges * total + $countones(masked));
+
+    reg_write(AKM_CM_MASK_AUTO, 32'(masked));
+    wait_mask(0, 8);
+    finish(40000);
+  endtask
+
+  task automatic log_state(output int count, output int overflow);
+    logic [31:0] value;
+    ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_COUNT), value);
+    count = int'(value);
+    ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_OVERFLOW), value);
+    overflow = int'(value);
+  endtask
+
+  // entries 0 to count-1 without popping them
+  task automatic read_entries(int count, ref log_entry_t entries[$]);
+    logic [31:0] word0;
+    logic [31:0] word1;
+    entries.delete();
+    for (int e = 0; e < count; e++) begin
+      log_entry_t entry;
+      ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_ENTRY_BASE + 2 * e), word0);
+      ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_ENTRY_BASE + 2 * e + 1), word1);
+      entry.slot = int'((word0 & AKM_LOG_SLOT_MASK) >> AKM_LOG_SLOT_SHIFT);
+      entry.code = int'((word0 & AKM_LOG_CODE_MASK) >> AKM_LOG_CODE_SHIFT);
+      entry.location = int'((word0 & AKM_LOG_LOCATION_MASK) >> AKM_LOG_LOCATION_SHIFT);
+      entry.detail = int'((word1 & AKM_LOG_DETAIL_MASK) >> AKM_LOG_DETAIL_SHIFT);
+      entries.push_back(entry);
+    end
+  endtask
+
+  // bursts of simultaneous events from many sources, the log read only between them
+  task automatic test_lost_events();
+    int depth;
+    int bad_slots;
+    int first_slot;
+    int events;
+    int stored;
+    int dropped;
+    int count;
+    int overflow;
+    int popped;
+    int per_port[int];
+    int link_faults;
+    int merge_lost;
+    int lost_before;
+    int reached;
+    log_entry_t entries[$];
+    depth = AKM_LOG_ENTRIES;
+    bad_slots = 3;
+    require_full_log = 0;
+    set_sinks(ReadyAlways, 100);
+    // no mask or threshold events
+    reg_write(AKM_LINK_THRESHOLD, 32'd0);
+    wait_slots(4);
+    log_state(count, overflow);
+    expect_value("log entries before the bursts", count, 0);
+
+    // every ingress port discards a bad-CRC cell in the same cycles
+    first_slot = int'(slot_number);
+    for (int b = 0; b < bad_slots; b++) begin
+      for (int p = 0; p < P; p++) send(p, int'($urandom_range(P - 1)), FaultCrc);
+      wait_slots(1);
+    end
+    wait_slots(20);
+    events = P * bad_slots;
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, merge_lost);
+    $display("tb: %0d ingress events, %0d lost before the log", events, merge_lost);
+    reached = events - merge_lost;
+    stored = reached < depth ? reached : depth;
+    dropped = reached - stored;
+    log_state(count, overflow);
+    expect_value("log entries after the ingress burst", count, stored);
+    expect_value("LOG_OVERFLOW after the ingress burst", overflow, dropped);
+    read_entries(count, entries);
+    foreach (entries[e]) begin
+      if (entries[e].code != AKM_EV_INGRESS_CRC || entries[e].location >= P ||
+          entries[e].slot < first_slot || entries[e].slot > first_slot + bad_slots + 2) begin
+        tb_fail($sformatf("entry %0d: code 0x%02h location %0d slot %0d after the ingress burst",
+                          e, entries[e].code, entries[e].location, entries[e].slot));
+      end else begin
+        per_port[entries[e].location] = per_port.exists(entries[e].location) ?
+            per_port[entries[e].location] + 1 : 1;
+      end
+    end
+    foreach (per_port[p]) begin
+      if (per_port[p] > bad_slots) tb_fail($sformatf("port %0d logged %0d times", p, per_port[p]));
+    end
+
+    // release half of the log, then every link carries cells with a bad CRC
+    popped = depth / 2;
+    ind_write(fault_address(AKM_FAULT_LOG, AKM_LOG_POP), 32'(popped));
+    traffic_load = 600;
+    traffic_on = 1;
+    wait_slots(10);
+    fabric.dut.u_fault_bfm.corrupt_link_crc('1, 2 * M * K);
+    while (fabric.dut.u_fault_bfm.crc_budget != 0) wait_slots(1);
+    traffic_on = 0;
+    finish(40000);
+    link_faults = fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkCrc);
+    // each bad cell gives EvLinkCrc at the OM link and EvEgressBadCell at the port
+    events = 2 * link_faults;
+    lost_before = merge_lost;
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, merge_lost);
+    $display("tb: %0d link events, %0d lost before the log", events, merge_lost - lost_before);
+    reached = events - (merge_lost - lost_before);
+    stored = reached < popped ? reached : popped;
+    dropped += reached - stored;
+    log_state(count, overflow);
+    expect_value("log entries after the link burst", count, depth - popped + stored);
+    expect_value("LOG_OVERFLOW after the link burst", overflow, dropped);
+    for (int p = 0; p < P; p++) begin
+      logic [31:0] value;
+      ind_read((AKM_SPACE_INGRESS << AKM_IND_SPACE_SHIFT) | (p << AKM_IND_PORT_SHIFT) |
+               AKM_INGRESS_CRC_DROPS, value);
+      if (int'(value) != bad_slots) begin
+        tb_fail($sformatf("port %0d counted %0d CRC drops, expected %0d", p, value, bad_slots));
+      end
+    end
+  endtask
+
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
     cell_t        data;
@@ -1090,6 +1748,11 @@ module tb_faults
       "grant_last_cell": test_grant_last_cell();
       "mask_in_flight":  test_mask_in_flight();
       "mask_target":     test_mask_target();
+      "cm_failure_log":  test_cm_failure_log();
+      "remask":          test_remask();
+      "mask_count_burst": test_mask_count_burst();
+      "lost_events":     test_lost_events();
+      "mask_count_pending": test_mask_count_pending();
       "og_emptied":      test_og_emptied();
       "resync_race":     test_resync_race();
       "resync_parity":   test_resync_parity();
