@@ -756,6 +756,8 @@ module tb_faults
     int masks_before;
     int boundary;
     if (!$value$plusargs("mask=%s", mode)) mode = "both";
+    // at 16 ports one masked CM leaves 3/4 of capacity, below the offered load
+    scoreboard.allow_limit_drops = 1;
     central = M - 1;
     figure_software = 0.0;
     figure_auto = 0.0;
@@ -1643,9 +1645,10 @@ module tb_faults
     int merge_lost;
     int lost_before;
     int reached;
+    int held;
     log_entry_t entries[$];
     depth = AKM_LOG_ENTRIES;
-    bad_slots = 3;
+    bad_slots = 6;
     require_full_log = 0;
     set_sinks(ReadyAlways, 100);
     // no mask or threshold events
@@ -1686,12 +1689,13 @@ module tb_faults
     end
 
     // release half of the log, then every link carries cells with a bad CRC
-    popped = depth / 2;
-    ind_write(fault_address(AKM_FAULT_LOG, AKM_LOG_POP), 32'(popped));
+    popped = depth / 2 < count ? depth / 2 : count;
+    held = count - popped;
+    ind_write(fault_address(AKM_FAULT_LOG, AKM_LOG_POP), 32'(depth / 2));
     traffic_load = 600;
     traffic_on = 1;
     wait_slots(10);
-    fabric.dut.u_fault_bfm.corrupt_link_crc('1, 2 * M * K);
+    fabric.dut.u_fault_bfm.corrupt_link_crc('1, 4 * M * K);
     while (fabric.dut.u_fault_bfm.crc_budget != 0) wait_slots(1);
     traffic_on = 0;
     finish(40000);
@@ -1702,11 +1706,12 @@ module tb_faults
     fault_counter(AKM_FAULT_EVENT_OVERFLOW, merge_lost);
     $display("tb: %0d link events, %0d lost before the log", events, merge_lost - lost_before);
     reached = events - (merge_lost - lost_before);
-    stored = reached < popped ? reached : popped;
+    stored = reached < depth - held ? reached : depth - held;
     dropped += reached - stored;
     log_state(count, overflow);
-    expect_value("log entries after the link burst", count, depth - popped + stored);
+    expect_value("log entries after the link burst", count, held + stored);
     expect_value("LOG_OVERFLOW after the link burst", overflow, dropped);
+    expect_at_least("events that found the log full", overflow, 1);
     for (int p = 0; p < P; p++) begin
       logic [31:0] value;
       ind_read((AKM_SPACE_INGRESS << AKM_IND_SPACE_SHIFT) | (p << AKM_IND_PORT_SHIFT) |
