@@ -16,6 +16,7 @@ module tb_faults
   localparam int CrcVectors = 16;
   localparam int SlotsSettle = 16;
   localparam int SlotsMeasured = 64;
+  localparam int WindowsShown = 4;
   localparam int MaskTargetLoad = 800;
   localparam int FullLoad = 1000;
   localparam int ShippedSize = 8;
@@ -186,10 +187,8 @@ module tb_faults
 
   // scoreboard feed; corrupted cells are taken out of the scoreboard's books
   akm_scoreboard scoreboard;
-  longint        window_start;
-  longint        window_end;
-  longint        window_cells;
-  longint        window_offered;
+  int            delivered_in_slot[int];
+  int            offered_in_slot  [int];
   int            tb_errors;
 
   // tests that check that every event was logged fail on a log overflow
@@ -198,10 +197,6 @@ module tb_faults
 
   initial begin
     scoreboard = new(N, K);
-    window_start = -1;
-    window_end = -1;
-    window_cells = 0;
-    window_offered = 0;
     tb_errors = 0;
     bad_arrivals = 0;
     frozen_checks = 0;
@@ -246,7 +241,7 @@ module tb_faults
         int tag;
         rx  = fabric.sink_control[p].received.pop_front();
         tag = tag_field(rx.data);
-        if (rx.first_cycle >= window_start && rx.first_cycle < window_end) window_cells++;
+        if (slot0_cycle >= 0) count_in_slot(delivered_in_slot, rx.first_cycle);
         if (lost_tags.exists(tag) && rx.tuser) begin
           bad_arrivals++;
           scoreboard.egress_count[p]++;
@@ -288,7 +283,7 @@ module tb_faults
     if (traffic_on && cycle % SlotCycles == 0) begin
       for (int p = 0; p < P; p++) begin
         if (int'($urandom_range(999)) < traffic_load) begin
-          if (cycle >= window_start && cycle < window_end) window_offered++;
+          if (slot0_cycle >= 0) count_in_slot(offered_in_slot, cycle);
           if (hot_port >= 0 && int'($urandom_range(99)) < hot_percent) send(p, hot_port);
           else send(p, int'($urandom_range(P - 1)));
         end
@@ -647,25 +642,29 @@ module tb_faults
 
   // throughput of the measured window after the mask boundary
   task automatic measure_after_mask(string label, int boundary, output real figure);
-    longint first_cycle;
+    int first_slot;
+    int windows;
     real offered;
-    first_cycle = slot0_cycle + longint'(boundary + SlotsSettle) * SlotCycles;
-    window_start = first_cycle;
-    window_end = first_cycle + longint'(SlotsMeasured) * SlotCycles;
-    window_cells = 0;
-    window_offered = 0;
-    while (cycle < window_end + 4 * SlotCycles) begin
+    first_slot = boundary + SlotsSettle;
+    // later windows only where the masked fabric is not overloaded
+    windows = shipped_size() ? WindowsShown : 1;
+    while (cycle < slot0_cycle + longint'(first_slot + windows * SlotsMeasured + 4) *
+           SlotCycles) begin
       wait_cycles(SlotCycles);
       collect_log();
     end
-    figure  = real'(window_cells) / (real'(P) * SlotsMeasured);
-    offered = real'(window_offered) / (real'(P) * SlotsMeasured);
-    $display("tb: %s: boundary slot %0d, window slots %0d to %0d", label, boundary,
-             boundary + SlotsSettle, boundary + SlotsSettle + SlotsMeasured - 1);
-    $display("tb: %s: %0d cells delivered, throughput %0.4f of slot capacity", label,
-             window_cells, figure);
-    $display("tb: %s: %0d cells offered, %0.4f of slot capacity, target %0.4f", label,
-             window_offered, offered, 7.0 / 8.0);
+    figure  = window_share(delivered_in_slot, first_slot);
+    offered = window_share(offered_in_slot, first_slot);
+    $display("tb: %s: boundary slot %0d, window slots %0d to %0d", label, boundary, first_slot,
+             first_slot + SlotsMeasured - 1);
+    $display("tb: %s: throughput %0.4f of slot capacity, offered %0.4f, target %0.4f", label,
+             figure, offered, 7.0 / 8.0);
+    for (int w = 1; w < windows; w++) begin
+      $display("tb: %s: slots %0d to %0d, throughput %0.4f, offered %0.4f, not checked", label,
+               first_slot + w * SlotsMeasured, first_slot + (w + 1) * SlotsMeasured - 1,
+               window_share(delivered_in_slot, first_slot + w * SlotsMeasured),
+               window_share(offered_in_slot, first_slot + w * SlotsMeasured));
+    end
     if (!shipped_size()) begin
       $display("tb: %s: the 7/8 target is checked at %0d ports only", label,
                ShippedSize * ShippedSize);
@@ -673,6 +672,23 @@ module tb_faults
       tb_fail($sformatf("%s: throughput %0.4f below 7/8 of slot capacity", label, figure));
     end
   endtask
+
+  function automatic void count_in_slot(ref int counts[int], input longint at_cycle);
+    int slot;
+    slot = int'((at_cycle - slot0_cycle) / SlotCycles);
+    if (counts.exists(slot)) counts[slot]++;
+    else counts[slot] = 1;
+  endfunction
+
+  // cells per port and slot over the measured slots from first_slot
+  function automatic real window_share(ref int counts[int], input int first_slot);
+    longint total;
+    total = 0;
+    for (int s = first_slot; s < first_slot + SlotsMeasured; s++) begin
+      if (counts.exists(s)) total += counts[s];
+    end
+    return real'(total) / (real'(P) * SlotsMeasured);
+  endfunction
 
   function automatic bit shipped_size();
     return N == ShippedSize && M == ShippedSize && K == ShippedSize;
