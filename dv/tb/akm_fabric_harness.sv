@@ -205,7 +205,10 @@ module akm_fabric_harness
         .admit_voq(admit_voq),
         .credit_message(credit_message),
         .read_request(read_request),
-        .read_queue(read_queue)
+        .read_queue(read_queue),
+        .control(dut.control.ctrl),
+        .request_message(link_request),
+        .grant_message(link_grant)
     );
 
     assign schedule_mismatches = u_schedule_checker.mismatches;
