@@ -43,12 +43,12 @@ module tb_faults
       .M(M),
       .K(K),
       .Scheme(Scheme),
-      .ScheduleCheck(0),
+      .ScheduleCheck(1),
       .ResetSyncStages(ResetSyncStages)
   ) fabric (
       .rst_n(rst_n),
-      .sched_enable(1'b0),
-      .iterations_minus_one('0),
+      .sched_enable(fabric.dut.control.ctrl.sched_enable),
+      .iterations_minus_one(fabric.dut.control.ctrl.iterations_minus_one),
       .clk(clk),
       .cycle(cycle),
       .internal_reset(internal_reset),
