@@ -14,7 +14,6 @@ module akm_central_module
     akm_link_if.tx      link_out[Modules],
     akm_ctrl_if.unit    control,
     akm_event_if.source events,
-    output logic        event_overflow,
     akm_reg_if.slave    regs
 );
 
@@ -35,14 +34,13 @@ module akm_central_module
       .Scheme      (Scheme),
       .Location    (EventLocationWidth'(CentralIndex))
   ) u_central_arbiter (
-      .clk           (clk),
-      .rst           (rst),
-      .sched         (sched),
-      .xbar          (xbar_cfg),
-      .control       (control),
-      .events        (events),
-      .event_overflow(event_overflow),
-      .regs          (regs)
+      .clk    (clk),
+      .rst    (rst),
+      .sched  (sched),
+      .xbar   (xbar_cfg),
+      .control(control),
+      .events (events),
+      .regs   (regs)
   );
 
   akm_crossbar #(
