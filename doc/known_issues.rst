@@ -34,14 +34,17 @@ Missed targets
      - As for CRRD. Without the pointer delay the model reached 94.0%.
    * - With a CM masked under 80% load, throughput settles to 7/8 of
        capacity within 16 slots.
-     - 58.98% (software mask), 44.92% (automatic mask), mean over slots
-       ``S+16`` to ``S+79``
-     - ``make test``, row ``fault_mask_target`` (``N = M = K = 4``)
-     - At this size one masked CM leaves 3/4 of the capacity, so the figure
-       cannot be reached there, and the test has not been run at 64 ports,
-       where CRRD already saturates near 74% with every CM in service. The
-       other half of the target, cells lost at most those in flight and each
-       logged, is checked by the same test.
+     - 78.39% (CRRD-OG, software mask), 75.85% (CMSD), 69.97% (CRRD), over
+       slots ``S+16`` to ``S+79`` at 64 ports, against 80.49% offered
+     - ``make test``, rows ``fault_mask_target_software_*`` and
+       ``fault_mask_target_auto_*``
+     - The offered 80% is below 7/8 of slot capacity, so the delivered
+       throughput cannot reach it, and the specification gives no window
+       (the verification document states the one used). No build carries
+       the offered load within 16 slots either: CRRD needs deep queues
+       before its pointers desynchronize again. The other half of the
+       target, cells lost at most those in flight and each logged, passes
+       in every row.
    * - 400 MHz at the slow corner for the full 64-port build
      - CRRD -23 ps, CRRD-OG -34 ps by the synthesis layout estimate
        (-455 ps and -331 ps without buffering of wide nets). CMSD did not
@@ -65,8 +68,9 @@ Failing tests
      - what fails
    * - ``top_throughput_crrd``, ``top_throughput_cmsd``
      - The throughput target above. Every other check of the runs passes.
-   * - ``fault_mask_target``
-     - The mask target above.
+   * - ``fault_mask_target_software_crrd``, ``_cmsd``, ``_crrd_og``,
+       ``fault_mask_target_auto_crrd``, ``_cmsd``, ``_crrd_og``
+     - The mask target above. Every other check of the runs passes.
 
 Not built or not run
 --------------------
@@ -83,7 +87,6 @@ Not built or not run
   has no proof.
 * The reset test with an access in the first cycle after reset runs for the
   CRRD build only, at ``N = M = K = 4``.
-* A remask test (mask, unmask and mask the same CM again) does not exist.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.
 

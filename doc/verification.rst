@@ -1273,11 +1273,16 @@ Fault tests
 ``tb_faults`` (``dv/tb/tb_faults.sv``) places the harness at
 ``N = M = K = 4`` by default and reuses the port and APB models, the cell
 package, the scoreboard, the register constants and every bound checker of
-``tb_fabric``. The schedule checker of the transaction model is left out
-(harness parameter ``ScheduleCheck = 0``),
-because the model does not know masks, resynchronizations or corrupted
-messages. A test passes when the scoreboard, the bound checkers and its own
-checks report no error. Run one with::
+``tb_fabric``. The schedule checker of the transaction model is on in every
+fault test (harness parameter ``ScheduleCheck = 1``), with the control
+broadcast and the requests and grants connected as the schedule checker
+section describes, so every dispatch is checked cell by cell through masks,
+resynchronizations and corrupted messages. Each fault that the tests inject
+either reaches the model through one of these inputs or changes no
+dispatch (a corrupted accept, notice, link cell or SRAM word, a held CM
+output, an ingress discard), so no fault test runs without the check. A
+test passes when the scoreboard, the schedule checker, the bound checkers
+and its own checks report no error. Run one with::
 
   tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=4 --param M=4 --param K=4 --param Scheme=0 --plusarg test=NAME --seed 1
 
@@ -1303,6 +1308,9 @@ fault with its kind, target, slot and the tag of the cell it hits.
      - Inverted parity of a valid request (slot cycle 0), grant (cycle 4) or
        accept (cycle 7) on ``sched_link[i*M + r]``. Grants can be limited to
        regular grants.
+   * - ``corrupt_grants_in_slots``
+     - Inverted parity of every grant on the given links in the phase-2
+       slots of a window.
    * - ``corrupt_notices``
      - Inverted parity of a notice with a valid bit on ``notice[i*K + j]`` in
        cycle 0 of the data slot.
@@ -1315,9 +1323,10 @@ fault with its kind, target, slot and the tag of the cell it hits.
    * - ``corrupt_link_source``
      - Bit 0 of the sideband source in beat 3, with the sideband parity kept
        good.
-   * - ``hold_idle``
-     - LC(r,j) carries nothing for the cells of the given data slots. The
-       cells lost are taken from ``im_link``, which feeds the CM.
+   * - ``hold_idle``, ``hold_central_idle``
+     - LC(r,j), or every output of CM(r), carries nothing for the cells of
+       the given data slots. The cells lost are taken from ``im_link``, which
+       feeds the CM, and each is recorded with its IM and data slot.
    * - ``copy_cells``
      - Every beat of the next cell of LC(r,j) also appears on an idle
        LC(r,j') in the same cycles.
@@ -1352,12 +1361,17 @@ Tests
        from the write slot plus 5, cells use it again after the unmask, no
        cell is lost or duplicated and no lost cell is counted.
    * - ``mask_target``
-     - 80% uniform load, CM ``M-1`` masked by software, then unmasked, then
-       masked automatically by CRC faults on its links with
-       ``LINK_THRESHOLD`` at 8.
-     - Only corrupted cells are lost, each logged as ``EvLinkCrc`` at its
-       link, one ``EvCmMaskAuto``, and in both cases the throughput of the
-       measured window is at least 7/8 of slot capacity.
+     - 80% uniform load, ``VOQ_LIMIT`` at 1023. With ``+mask=software`` CM
+       ``M-1`` is masked through ``CM_MASK``. With ``+mask=auto`` every
+       output of CM ``M-1`` is held idle until the end of the test, and the
+       reset ``LINK_THRESHOLD`` masks it. Without the plusarg the test does
+       both, unmasking in between.
+     - No cell is dispatched on the CM after the boundary slot. The software
+       mask loses no cell. After the failure the boundary is the one
+       predicted from the lost cells, every lost cell has its own
+       ``EvLinkLost`` entry, one ``EvCmMaskAuto`` is logged, and nothing else
+       is lost. At ``N = M = K = 8`` the throughput of the measured window
+       must reach 7/8 of slot capacity (see below).
    * - ``og_emptied``
      - CRRD-OG. 120 rounds from an empty fabric in which IM 0 holds one cell
        for OM 1 and every port sends a cell to OM 0.
@@ -1414,6 +1428,61 @@ Tests
        twenty times.
      - Every cell is delivered intact, single-bit errors are counted and no
        uncorrectable word is.
+   * - ``mask_count_burst``
+     - Every port sends one cell per slot to the egress port of the same
+       index, so every CM grants every IM in every slot. With
+       ``LINK_THRESHOLD`` at 0, every regular grant of CM 1 has bad parity in
+       4 consecutive slots. ``LINK_THRESHOLD`` is then set to that count plus
+       ``4K`` and the grants of CM 1 are corrupted in 6 more slots.
+     - The masking count of CM 1 is 2 for every corrupted grant and no other
+       count moves. CM 1 is masked at the boundary slot predicted from the
+       charge that reaches the threshold, grants nothing from that slot on,
+       and logs one ``EvCmMaskAuto`` with the count and the decision slot.
+       The entries collected, ``LOG_OVERFLOW`` and the class 6 count add up
+       to the events raised.
+   * - ``mask_count_pending``
+     - ``N = M = K = 8``. IM 0 alone sends, its even ports with bad-CRC cells
+       that keep its event lane busy, and every regular grant of IM 0 has bad
+       parity in 3 consecutive slots. ``LINK_THRESHOLD`` is 6 and
+       ``AUTO_MASK_LIMIT`` is ``M``.
+     - The masking count of every CM is 2 for each corrupted grant of its
+       link, although a grant error of a link whose previous event still
+       waits is lost as an event. Exactly the CMs whose link had a bad grant
+       in every slot of the burst are masked, and the entries held,
+       ``LOG_OVERFLOW`` and the class 6 count add up to the events raised.
+   * - ``lost_events``
+     - At 16 and at 64 ports, ``LINK_THRESHOLD`` at 0. Every ingress port
+       sends a bad-CRC cell in the same cycles of 6 slots, and the log is
+       read without popping. Up to 32 entries are popped, and then ``4MK``
+       cells on the CM links get a CRC fault at 60% load, each raising
+       ``EvLinkCrc`` and ``EvEgressBadCell``.
+     - After each burst ``LOG_COUNT`` and ``LOG_OVERFLOW`` are what a depth
+       of 64 and the entries popped give for the events that reached the
+       log (those raised less the class 6 count), and the log has
+       overflowed at least once. Every entry of the first burst is an
+       ``EvIngressCrc`` of one of its ports and slots, and every port counts
+       6 CRC drops.
+   * - ``cm_failure_log``
+     - ``N = M = K = 8``, full load, ``VOQ_LIMIT`` at 1023, the reset values
+       of ``LINK_THRESHOLD`` and ``AUTO_MASK_LIMIT`` and an empty log. Every
+       output of CM 2 is held idle from two slots later to the end of the
+       test. The log is read only after the run.
+     - The mask boundary is the one predicted from the lost cells, no cell
+       is dispatched on CM 2 after it, and every lost cell has its own
+       ``EvLinkLost`` entry with its link, its IM in the detail and the slot
+       of cycle ``8s + r + 5``. ``LOG_OVERFLOW`` and the class 6 count are 0,
+       and no more entries are held than the log depth derivation of the
+       fault description allows (49).
+   * - ``remask``
+     - 60% load, ``LINK_THRESHOLD`` 6. Twice, CM 1 is masked and unmasked,
+       with ``+mask=software`` through ``CM_MASK`` after 4 CRC faults on its
+       links, with ``+mask=auto`` by 5 CRC faults and then one more, and
+       unmasked through ``CM_MASK_AUTO``.
+     - The masking count is exact before each mask, no CM is masked one
+       fault short of the threshold, no cell is dispatched on CM 1 after the
+       boundary, the masking count and every link error count of CM 1 are 0
+       after the unmask, cells cross CM 1 again, and nothing but the
+       corrupted cells is lost.
 
 The frozen check follows every resync broadcast of slot ``t``, which takes
 effect at ``S = t + 2``. No cell for a covered port is dispatched in data
@@ -1424,8 +1493,17 @@ that no OM pair holds more than 8 cells.
 One output stalled under uniform traffic is the ``stall`` test of
 ``tb_fabric``.
 
-Every test above passes with seed 1 in ``make test``, except ``mask_target``
-(see below and the known issues). The resync tests found two faults that are
+Every test above passes with seed 1 in ``make test``, except the six rows
+of ``mask_target`` at ``N = M = K = 8``, which fail the throughput comparison
+only (see below and the known issues). With the schedule check on, every
+fault test compared its dispatches without a mismatch, from 1 cell in
+``grant_last_cell`` to 27,180 in the 64-port mask target rows. In
+``cm_failure_log`` CM 2 lost 37 cells, each with its own entry, and the log
+held 38 entries after the run against the 49 of the depth derivation. In
+``lost_events`` at ``N = M = K = 8`` the merges lost 321 of the 384 ingress
+discard events and 355 of the 512 link events before the log, each counted
+in class 6, as the fault description allows for bursts beyond one CM
+failure. The resync tests found two faults that are
 fixed: an IM advanced a port's epoch once per slot while the output modules
 advanced it once per resynchronization, and the last IM to get its reply
 ignored a credit sent right behind it, so its pair kept 7 credits. The
@@ -1436,32 +1514,77 @@ newest epoch, because the sum need not hold during a resynchronization.
 Mask target
 ~~~~~~~~~~~
 
-The mask takes effect at the boundary slot ``S``, two slots after the mask
-broadcast. Throughput is measured over the 64 slots from ``S + 16`` to
-``S + 79``, as the cells whose first egress beat falls in them divided by
-``P`` times 64, and compared with 7/8 of slot capacity.
+The specification states the target without a measuring window. The test
+takes the boundary slot ``S`` of the mask (the first slot in which it takes
+effect, two slots after its broadcast), lets the 16 slots of the target pass
+and measures the 64 slots from ``S + 16`` to ``S + 79``. Throughput is the
+number of cells whose first egress beat falls in those slots, divided by
+``P`` times 64. The offered throughput of the same slots is the number of
+cells that the traffic generator hands to the source models in them, divided
+the same way. At ``N = M = K = 8`` the delivered throughput is compared with
+7/8 of slot capacity. The three 64-slot windows that follow are printed as
+well, unchecked. At ``N = M = K = 4`` one masked CM leaves 3/4 of the
+capacity, below the offered 80%, so ``fault_mask_target`` prints the figure
+of the window without a check and lets the scoreboard attribute the VOQ
+limit drops of the overload.
 
-.. list-table:: ``mask_target``, ``N = M = K = 4``, CRRD, seed 1
+The offered load is 80%, below the 7/8 (87.5%) of slot capacity that the
+fabric keeps with one CM masked, and delivered throughput cannot exceed the
+offered one for long. The comparison with 7/8 of slot capacity therefore
+fails for every build, whatever the fabric does, and the six rows at 64 ports
+are known failures. The table shows how close each build comes to carrying
+the offered load.
+
+.. list-table:: ``mask_target`` at ``N = M = K = 8``, seed 1, delivered and offered share of slot capacity
    :header-rows: 1
 
-   * - mask
-     - boundary to measured window
-     - delivered
-     - target
-   * - software
-     - 16 slots, then 64 slots
-     - 58.98% of slot capacity
-     - 87.5%, not met
-   * - automatic, ``LINK_THRESHOLD`` 8
-     - 16 slots, then 64 slots
-     - 44.92% of slot capacity
-     - 87.5%, not met
+   * - row
+     - ``S+16`` to ``S+79``
+     - ``S+80`` to ``S+143``
+     - ``S+144`` to ``S+207``
+     - ``S+208`` to ``S+271``
+   * - ``fault_mask_target_software_crrd``
+     - 69.97%, offered 80.49%
+     - 68.70%, offered 79.13%
+     - 74.17%, offered 81.10%
+     - 75.78%, offered 79.39%
+   * - ``fault_mask_target_software_cmsd``
+     - 75.85%, offered 80.49%
+     - 75.88%, offered 79.13%
+     - 77.91%, offered 81.10%
+     - 79.17%, offered 79.39%
+   * - ``fault_mask_target_software_crrd_og``
+     - 78.39%, offered 80.49%
+     - 78.71%, offered 79.13%
+     - 78.96%, offered 81.10%
+     - 79.64%, offered 79.39%
+   * - ``fault_mask_target_auto_crrd``
+     - 69.02%, offered 80.40%
+     - 70.58%, offered 78.91%
+     - 73.00%, offered 81.03%
+     - 75.12%, offered 79.66%
+   * - ``fault_mask_target_auto_cmsd``
+     - 75.63%, offered 80.40%
+     - 75.42%, offered 78.91%
+     - 79.22%, offered 81.03%
+     - 78.96%, offered 79.66%
+   * - ``fault_mask_target_auto_crrd_og``
+     - 77.76%, offered 80.40%
+     - 78.56%, offered 78.91%
+     - 79.79%, offered 81.03%
+     - 79.64%, offered 79.66%
 
-The figures were measured with::
+The schedule checker found no mismatch in these runs, so the fabric
+dispatches as the transaction model predicts, and the shortfall against the
+offered load comes from the matching schemes as specified. With one CM
+masked the offered load is 91% of the remaining capacity, and CRRD keeps its
+pointers desynchronized only with deep queues (see the model-only
+throughput), which take far longer than 16 slots to build.
 
-  tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=4 --param M=4 --param K=4 --param Scheme=0 --plusarg test=mask_target --seed 1
+The software mask loses no cell in any build. After the CM failure the
+boundary slot is the predicted one, and the 42 (CRRD), 42 (CMSD) and 47
+(CRRD-OG) lost cells each have their own log entry. The figures were
+measured by ``make test`` in the rows of the table, each of which runs, for
+example::
 
-At 80% offered load the delivered throughput cannot reach 7/8 of slot
-capacity, and at ``N = M = K = 4`` one masked CM leaves 3/4 of it. The run
-also lost 20 events to a full error log, so 8 of the 28 corrupted cells
-have no ``EvLinkCrc`` entry. The full-size run has not been made.
+  tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=8 --param M=8 --param K=8 --param Scheme=0 --plusarg test=mask_target --plusarg mask=software --seed 1
