@@ -297,9 +297,9 @@ Schedule check in the fault tests
 Every fault that the fault tests inject either changes the schedule through
 an input that the checker observes (a mask or resync broadcast, a credit
 message or reply, a request or grant with bad parity) or does not change it
-(a corrupted accept, notice, link cell or SRAM word). So every fault test can
-keep the schedule check on once its testbench connects the checker as shown
-above. Until then ``tb_faults`` runs without it. The model does not cover a
+(a corrupted accept, notice, link cell or SRAM word). So every fault test
+keeps the schedule check on, and the harness connects the checker as shown
+above. The model does not cover a
 request or grant whose bits other than parity are corrupted with parity kept
 good (beyond a request for an OM index of ``K`` or above), which the fault
 model does not inject.
