@@ -297,9 +297,9 @@ Schedule check in the fault tests
 Every fault that the fault tests inject either changes the schedule through
 an input that the checker observes (a mask or resync broadcast, a credit
 message or reply, a request or grant with bad parity) or does not change it
-(a corrupted accept, notice, link cell or SRAM word). So every fault test can
-keep the schedule check on once its testbench connects the checker as shown
-above. Until then ``tb_faults`` runs without it. The model does not cover a
+(a corrupted accept, notice, link cell or SRAM word). So every fault test
+keeps the schedule check on, and the harness connects the checker as shown
+above. The model does not cover a
 request or grant whose bits other than parity are corrupted with parity kept
 good (beyond a request for an OM index of ``K`` or above), which the fault
 model does not inject.
@@ -511,10 +511,16 @@ compared with 16 reference cells whose CRC was computed by Python's
 header parity fault flips one header bit outside byte 0 and recomputes the
 CRC, so each faulty cell fails exactly one ingress check.
 
-Register addresses and fields come from ``dv/tb/akm_regs.svh``, which
-``dv/tests/gen_regs_svh.py`` writes from the numeric definitions of the
-register header ``sw/akm_regs.h``. A header that disagrees with the RTL fails
-the register checks.
+In ``tb_fabric`` and the register testbench, register addresses, fields and
+indirect addresses come from the register header ``sw/akm_regs.h`` itself.
+``dv/tb/akm_regs_dpi.c`` includes the header and is compiled with the
+testbench. It exports the numeric definitions by name and the header's
+indirect address builders as DPI-C functions, and ``akm_regs_pkg``
+(``dv/tb/akm_regs_pkg.sv``) holds them in variables of the same names. A name
+that the header lacks stops the run, and a header that disagrees with the RTL
+fails the register checks. The worked-example and fault testbenches still
+include ``dv/tb/akm_regs.svh``, which ``dv/tests/gen_regs_svh.py`` writes from
+the same header.
 
 Scoreboard
 ~~~~~~~~~~
@@ -612,6 +618,17 @@ Tests
      - One cell at a time from every ingress port, at each of the 8 slot
        phases, to a spread of egress ports, with ``tready`` high.
      - Every cell arrives and the worst latency is at most 56 cycles.
+   * - ``latency``
+     - With the scheduler drained, P_V of both sets is preloaded so that each
+       cell leaves its IM on a chosen link. One cell is sent for every IM
+       link, egress port index ``h`` and arrival phase, eight at a time from
+       different IMs to different OMs, so that no two share an arbiter
+       output, link or egress port. The egress modules and ingress ports are
+       spread so that every egress port is used.
+     - Every cell leaves on the preloaded link, starts at its planned phase
+       and arrives within 56 cycles of its first ingress beat, and every
+       link, phase and egress port was covered. The worst case per link and
+       overall is printed.
    * - ``uniform``
      - Bernoulli arrivals at 30% and then 70% load with uniform destinations.
        ``tready`` is high in 90% of cycles.
@@ -635,11 +652,16 @@ Tests
        ``IRQ_STATUS`` is cleared.
    * - ``fill``
      - ``VOQ_LIMIT`` set to 1023 and the upper half of the egress ports
-       stalled. IM 0 sends 1,200 cells to them, then all ports add 60% load to
-       the running ports for 200 slots while IM 0 keeps sending to the stalled
-       ports. The stalled ports are then released.
-     - IM 0 holds at least 90% of its capacity for the stalled ports, and all
-       checks hold, VOQ limit drops allowed.
+       (``S`` of them) stalled. IM 0 sends them 5/4 of its capacity plus the
+       cells that their credits let into the OMs. Then for 200 slots IM 0
+       sends a cell per port and slot, every fourth slot to the stalled ports
+       and otherwise to the running ones, while the other IMs offer 30% load
+       to the running ports. The stalled ports are then released.
+     - IM 0 holds at least 97% of ``Capacity * S / (S + 2)`` cells for the
+       stalled ports, the bound at which the lane-headroom rule blocks them
+       with balanced lanes, IM 0 admits cells for the running ports, and all
+       checks hold, VOQ limit drops allowed. The fewest free rows seen in
+       each lane of the IM 0 buffer are printed.
    * - ``reset``
      - 50% load, reset for 10 cycles in mid-traffic, then a cell and an APB
        read of ``ID`` presented from the cycle the reset ends, then 50% load
@@ -649,7 +671,9 @@ Tests
    * - ``throughput``
      - 95% Bernoulli load with uniform destinations, ``tready`` high,
        4 iterations, 2,000 warm-up and 20,000 measured slots.
-     - At least 94% of the slot capacity is delivered in the measured slots.
+     - At least 94% of the slot capacity is delivered in the measured slots,
+       counting the cells whose first egress beat falls in them. ``CTRL`` must
+       show the scheduler enabled with 4 iterations.
    * - ``speed``
      - As ``throughput`` with ``+slots`` measured slots, for timing the
        simulator.
@@ -692,18 +716,42 @@ elaborate.
    * - ``reset``, ``N = M = K = 4``, CRRD
      - passed
      - 34 s
+   * - ``tb_registers`` ``registers``, ``N = M = K = 4``, CRRD, CMSD (seed 2),
+       CRRD-OG (seed 3)
+     - passed, 674 unmapped and 48 misaligned addresses refused
+     - 23 to 33 s
+   * - ``tb_registers`` ``reset``, ``N = M = K = 4``, CRRD, CMSD (seed 2),
+       CRRD-OG (seed 3)
+     - passed, the first free cycle starts 4 cycles after ``rst_n`` rises
+     - 44 to 53 s
+   * - ``tb_registers`` ``reset_irq``, ``N = M = K = 4``, CRRD
+     - passed, ``irq`` low from the moment ``rst_n`` falls
+     - 11 s
    * - ``hotspot``, ``N = M = K = 4``, CRRD-OG
      - passed
      - 52 s
-   * - ``fill``, ``N = M = K = 8``, CRRD
-     - passed, IM 0 held 496 of 512 cells
-     - 78 s
+   * - ``latency``, ``N = M = K = 8``, CRRD, CMSD and CRRD-OG
+     - passed, 512 cells each. The worst latency grows by one cycle per IM
+       link, from 48 cycles on link 0 to 55 on link 7. The worst case, 55
+       cycles, is a cell from port 3 (IM 0) to port 60 on link 7 with its
+       first beat in slot cycle 0, in every build.
+     - 216 to 255 s
+   * - ``stall``, ``N = M = K = 8``, CRRD, 400 slots
+     - passed, the running ports received all 12,521 cells offered to them
+     - 216 s
+   * - ``fill``, ``N = M = K = 8``, CRRD, 2,048-cell IM buffers
+     - passed, IM 0 held 1,928 cells for 32 stalled ports (bound 1,927) with
+       60 free rows in each lane, and admitted 1,155 more cells while the
+       running ports were served, with 8 and 3 free rows at the least. No
+       lane became full.
+     - 238 s
    * - ``throughput``, ``N = M = K = 8``, CRRD
-     - failed, 73.79% of slot capacity
-     - 360 s
+     - passed, 94.59% of slot capacity (transaction model alone 94.60%), no
+       schedule mismatch over 1.34 million cells
+     - not recorded
    * - ``throughput``, ``N = M = K = 8``, CMSD
-     - failed, 73.43% of slot capacity
-     - 368 s
+     - passed, 94.80% of slot capacity
+     - 464 s on a loaded machine
    * - ``throughput``, ``N = M = K = 8``, CRRD-OG
      - passed, 94.97% of slot capacity
      - 164 s
@@ -735,6 +783,56 @@ Known issues
        the first cells and the scoreboard on the first admissions of the
        ``reset`` test, where the simulator passes. No coverage has been
        measured.
+
+Register and reset testbench
+----------------------------
+
+``tb_registers`` (``dv/tb/tb_registers.sv``, file list
+``dv/tb/tb_registers.f``) places the harness at ``N = M = K = 4`` with the
+scheme from the command line, the scoreboard and the schedule checker. Its
+register map (address, access kind, reset value and fields of every register)
+is built from the C register header through ``akm_regs_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - passes when
+   * - ``registers``
+     - Every register is read after reset and written with all ones, zero and
+       a pattern. The effective mask is read after each CM_MASK write. Writes
+       use ``pstrb`` of 0001 and 0000 and every ``pprot``. Unmapped addresses
+       (every word below 0x400, each register address with one bit of 2 to 15
+       flipped, and 256 random words) are read and written with all ones, and
+       every register address plus 1, 2 and 3 is read and written with zero.
+       Indirect reads and writes go to a counter and to space 0, which no unit
+       owns. Cells with a bad CRC, one every two slots, set the EVENT and
+       LOG_OVERFLOW causes, and every IRQ_ENABLE pattern is written. The
+       CM_MASKED and THRESHOLD causes need link errors and are not set in
+       this testbench, so their enables are tried with the causes clear.
+     - Reset values, read-back values with reserved bits at zero, no effect
+       of writes to RO registers, to W1C bits that are clear and of zeros to
+       W1C bits that are set, RESYNC_CTRL reading zero, whole-word writes
+       whatever ``pstrb`` and ``pprot``, PSLVERR with read data zero and no
+       effect on unmapped and misaligned addresses, zero wait states on plain
+       registers, three on an answered indirect access (PSLVERR on a counter
+       write) and nine with PSLVERR where no unit answers, and ``irq`` equal
+       to the OR of the enabled status bits one cycle after each write, and
+       unchanged in that cycle.
+   * - ``reset``
+     - Three resets of 8 to 14 cycles at 50% load: with a cell presented
+       and an APB write of VOQ_LIMIT set up during the reset, alone, and with
+       a cell presented during the reset and an APB read of ID set up in the
+       first cycle after it. Then 50% load again.
+     - No handshake completes while the fabric is in reset, the cell is taken
+       in the first cycle after reset, the held write completes with one wait
+       state and takes effect, the read has no wait states, the registers,
+       credits, occupancies and both pointer sets are at their reset values
+       after the reset alone, and all checks hold.
+   * - ``reset_irq``
+     - As the reset alone, entered with ``irq`` high.
+     - ``irq`` is low from the cycle in which ``rst_n`` falls.
 
 Worked examples
 ---------------
@@ -1502,11 +1600,16 @@ Fault tests
 ``tb_faults`` (``dv/tb/tb_faults.sv``) places the harness at
 ``N = M = K = 4`` by default and reuses the port and APB models, the cell
 package, the scoreboard, the register constants and every bound checker of
-``tb_fabric``. The schedule checker of the transaction model is left out
-(harness parameter ``ScheduleCheck = 0``),
-because the model does not know masks, resynchronizations or corrupted
-messages. A test passes when the scoreboard, the bound checkers and its own
-checks report no error. Run one with::
+``tb_fabric``. The schedule checker of the transaction model is on in every
+fault test (harness parameter ``ScheduleCheck = 1``), with the control
+broadcast and the requests and grants connected as the schedule checker
+section describes, so every dispatch is checked cell by cell through masks,
+resynchronizations and corrupted messages. Each fault that the tests inject
+either reaches the model through one of these inputs or changes no
+dispatch (a corrupted accept, notice, link cell or SRAM word, a held CM
+output, an ingress discard), so no fault test runs without the check. A
+test passes when the scoreboard, the schedule checker, the bound checkers
+and its own checks report no error. Run one with::
 
   tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=4 --param M=4 --param K=4 --param Scheme=0 --plusarg test=NAME --seed 1
 
@@ -1532,6 +1635,9 @@ fault with its kind, target, slot and the tag of the cell it hits.
      - Inverted parity of a valid request (slot cycle 0), grant (cycle 4) or
        accept (cycle 7) on ``sched_link[i*M + r]``. Grants can be limited to
        regular grants.
+   * - ``corrupt_grants_in_slots``
+     - Inverted parity of every grant on the given links in the phase-2
+       slots of a window.
    * - ``corrupt_notices``
      - Inverted parity of a notice with a valid bit on ``notice[i*K + j]`` in
        cycle 0 of the data slot.
@@ -1544,9 +1650,10 @@ fault with its kind, target, slot and the tag of the cell it hits.
    * - ``corrupt_link_source``
      - Bit 0 of the sideband source in beat 3, with the sideband parity kept
        good.
-   * - ``hold_idle``
-     - LC(r,j) carries nothing for the cells of the given data slots. The
-       cells lost are taken from ``im_link``, which feeds the CM.
+   * - ``hold_idle``, ``hold_central_idle``
+     - LC(r,j), or every output of CM(r), carries nothing for the cells of
+       the given data slots. The cells lost are taken from ``im_link``, which
+       feeds the CM, and each is recorded with its IM and data slot.
    * - ``copy_cells``
      - Every beat of the next cell of LC(r,j) also appears on an idle
        LC(r,j') in the same cycles.
@@ -1581,12 +1688,17 @@ Tests
        from the write slot plus 5, cells use it again after the unmask, no
        cell is lost or duplicated and no lost cell is counted.
    * - ``mask_target``
-     - 80% uniform load, CM ``M-1`` masked by software, then unmasked, then
-       masked automatically by CRC faults on its links with
-       ``LINK_THRESHOLD`` at 8.
-     - Only corrupted cells are lost, each logged as ``EvLinkCrc`` at its
-       link, one ``EvCmMaskAuto``, and in both cases the throughput of the
-       measured window is at least 7/8 of slot capacity.
+     - 80% uniform load, ``VOQ_LIMIT`` at 1023. With ``+mask=software`` CM
+       ``M-1`` is masked through ``CM_MASK``. With ``+mask=auto`` every
+       output of CM ``M-1`` is held idle until the end of the test, and the
+       reset ``LINK_THRESHOLD`` masks it. Without the plusarg the test does
+       both, unmasking in between.
+     - No cell is dispatched on the CM after the boundary slot. The software
+       mask loses no cell. After the failure the boundary is the one
+       predicted from the lost cells, every lost cell has its own
+       ``EvLinkLost`` entry, one ``EvCmMaskAuto`` is logged, and nothing else
+       is lost. At ``N = M = K = 8`` the throughput of the measured window
+       must reach 7/8 of slot capacity (see below).
    * - ``og_emptied``
      - CRRD-OG. 120 rounds from an empty fabric in which IM 0 holds one cell
        for OM 1 and every port sends a cell to OM 0.
@@ -1643,6 +1755,61 @@ Tests
        twenty times.
      - Every cell is delivered intact, single-bit errors are counted and no
        uncorrectable word is.
+   * - ``mask_count_burst``
+     - Every port sends one cell per slot to the egress port of the same
+       index, so every CM grants every IM in every slot. With
+       ``LINK_THRESHOLD`` at 0, every regular grant of CM 1 has bad parity in
+       4 consecutive slots. ``LINK_THRESHOLD`` is then set to that count plus
+       ``4K`` and the grants of CM 1 are corrupted in 6 more slots.
+     - The masking count of CM 1 is 2 for every corrupted grant and no other
+       count moves. CM 1 is masked at the boundary slot predicted from the
+       charge that reaches the threshold, grants nothing from that slot on,
+       and logs one ``EvCmMaskAuto`` with the count and the decision slot.
+       The entries collected, ``LOG_OVERFLOW`` and the class 6 count add up
+       to the events raised.
+   * - ``mask_count_pending``
+     - ``N = M = K = 8``. IM 0 alone sends, its even ports with bad-CRC cells
+       that keep its event lane busy, and every regular grant of IM 0 has bad
+       parity in 3 consecutive slots. ``LINK_THRESHOLD`` is 6 and
+       ``AUTO_MASK_LIMIT`` is ``M``.
+     - The masking count of every CM is 2 for each corrupted grant of its
+       link, although a grant error of a link whose previous event still
+       waits is lost as an event. Exactly the CMs whose link had a bad grant
+       in every slot of the burst are masked, and the entries held,
+       ``LOG_OVERFLOW`` and the class 6 count add up to the events raised.
+   * - ``lost_events``
+     - At 16 and at 64 ports, ``LINK_THRESHOLD`` at 0. Every ingress port
+       sends a bad-CRC cell in the same cycles of 6 slots, and the log is
+       read without popping. Up to 32 entries are popped, and then ``4MK``
+       cells on the CM links get a CRC fault at 60% load, each raising
+       ``EvLinkCrc`` and ``EvEgressBadCell``.
+     - After each burst ``LOG_COUNT`` and ``LOG_OVERFLOW`` are what a depth
+       of 64 and the entries popped give for the events that reached the
+       log (those raised less the class 6 count), and the log has
+       overflowed at least once. Every entry of the first burst is an
+       ``EvIngressCrc`` of one of its ports and slots, and every port counts
+       6 CRC drops.
+   * - ``cm_failure_log``
+     - ``N = M = K = 8``, full load, ``VOQ_LIMIT`` at 1023, the reset values
+       of ``LINK_THRESHOLD`` and ``AUTO_MASK_LIMIT`` and an empty log. Every
+       output of CM 2 is held idle from two slots later to the end of the
+       test. The log is read only after the run.
+     - The mask boundary is the one predicted from the lost cells, no cell
+       is dispatched on CM 2 after it, and every lost cell has its own
+       ``EvLinkLost`` entry with its link, its IM in the detail and the slot
+       of cycle ``8s + r + 5``. ``LOG_OVERFLOW`` and the class 6 count are 0,
+       and no more entries are held than the log depth derivation of the
+       fault description allows (49).
+   * - ``remask``
+     - 60% load, ``LINK_THRESHOLD`` 6. Twice, CM 1 is masked and unmasked,
+       with ``+mask=software`` through ``CM_MASK`` after 4 CRC faults on its
+       links, with ``+mask=auto`` by 5 CRC faults and then one more, and
+       unmasked through ``CM_MASK_AUTO``.
+     - The masking count is exact before each mask, no CM is masked one
+       fault short of the threshold, no cell is dispatched on CM 1 after the
+       boundary, the masking count and every link error count of CM 1 are 0
+       after the unmask, cells cross CM 1 again, and nothing but the
+       corrupted cells is lost.
 
 The frozen check follows every resync broadcast of slot ``t``, which takes
 effect at ``S = t + 2``. No cell for a covered port is dispatched in data
@@ -1653,8 +1820,17 @@ that no OM pair holds more than 8 cells.
 One output stalled under uniform traffic is the ``stall`` test of
 ``tb_fabric``.
 
-Every test above passes with seed 1 in ``make test``, except ``mask_target``
-(see below and the known issues). The resync tests found two faults that are
+Every test above passes with seed 1 in ``make test``, except the six rows
+of ``mask_target`` at ``N = M = K = 8``, which fail the throughput comparison
+only (see below and the known issues). With the schedule check on, every
+fault test compared its dispatches without a mismatch, from 1 cell in
+``grant_last_cell`` to 27,180 in the 64-port mask target rows. In
+``cm_failure_log`` CM 2 lost 37 cells, each with its own entry, and the log
+held 38 entries after the run against the 49 of the depth derivation. In
+``lost_events`` at ``N = M = K = 8`` the merges lost 321 of the 384 ingress
+discard events and 355 of the 512 link events before the log, each counted
+in class 6, as the fault description allows for bursts beyond one CM
+failure. The resync tests found two faults that are
 fixed: an IM advanced a port's epoch once per slot while the output modules
 advanced it once per resynchronization, and the last IM to get its reply
 ignored a credit sent right behind it, so its pair kept 7 credits. The
@@ -1665,32 +1841,77 @@ newest epoch, because the sum need not hold during a resynchronization.
 Mask target
 ~~~~~~~~~~~
 
-The mask takes effect at the boundary slot ``S``, two slots after the mask
-broadcast. Throughput is measured over the 64 slots from ``S + 16`` to
-``S + 79``, as the cells whose first egress beat falls in them divided by
-``P`` times 64, and compared with 7/8 of slot capacity.
+The specification states the target without a measuring window. The test
+takes the boundary slot ``S`` of the mask (the first slot in which it takes
+effect, two slots after its broadcast), lets the 16 slots of the target pass
+and measures the 64 slots from ``S + 16`` to ``S + 79``. Throughput is the
+number of cells whose first egress beat falls in those slots, divided by
+``P`` times 64. The offered throughput of the same slots is the number of
+cells that the traffic generator hands to the source models in them, divided
+the same way. At ``N = M = K = 8`` the delivered throughput is compared with
+7/8 of slot capacity. The three 64-slot windows that follow are printed as
+well, unchecked. At ``N = M = K = 4`` one masked CM leaves 3/4 of the
+capacity, below the offered 80%, so ``fault_mask_target`` prints the figure
+of the window without a check and lets the scoreboard attribute the VOQ
+limit drops of the overload.
 
-.. list-table:: ``mask_target``, ``N = M = K = 4``, CRRD, seed 1
+The offered load is 80%, below the 7/8 (87.5%) of slot capacity that the
+fabric keeps with one CM masked, and delivered throughput cannot exceed the
+offered one for long. The comparison with 7/8 of slot capacity therefore
+fails for every build, whatever the fabric does, and the six rows at 64 ports
+are known failures. The table shows how close each build comes to carrying
+the offered load.
+
+.. list-table:: ``mask_target`` at ``N = M = K = 8``, seed 1, delivered and offered share of slot capacity
    :header-rows: 1
 
-   * - mask
-     - boundary to measured window
-     - delivered
-     - target
-   * - software
-     - 16 slots, then 64 slots
-     - 58.98% of slot capacity
-     - 87.5%, not met
-   * - automatic, ``LINK_THRESHOLD`` 8
-     - 16 slots, then 64 slots
-     - 44.92% of slot capacity
-     - 87.5%, not met
+   * - row
+     - ``S+16`` to ``S+79``
+     - ``S+80`` to ``S+143``
+     - ``S+144`` to ``S+207``
+     - ``S+208`` to ``S+271``
+   * - ``fault_mask_target_software_crrd``
+     - 69.97%, offered 80.49%
+     - 68.70%, offered 79.13%
+     - 74.17%, offered 81.10%
+     - 75.78%, offered 79.39%
+   * - ``fault_mask_target_software_cmsd``
+     - 75.85%, offered 80.49%
+     - 75.88%, offered 79.13%
+     - 77.91%, offered 81.10%
+     - 79.17%, offered 79.39%
+   * - ``fault_mask_target_software_crrd_og``
+     - 78.39%, offered 80.49%
+     - 78.71%, offered 79.13%
+     - 78.96%, offered 81.10%
+     - 79.64%, offered 79.39%
+   * - ``fault_mask_target_auto_crrd``
+     - 69.02%, offered 80.40%
+     - 70.58%, offered 78.91%
+     - 73.00%, offered 81.03%
+     - 75.12%, offered 79.66%
+   * - ``fault_mask_target_auto_cmsd``
+     - 75.63%, offered 80.40%
+     - 75.42%, offered 78.91%
+     - 79.22%, offered 81.03%
+     - 78.96%, offered 79.66%
+   * - ``fault_mask_target_auto_crrd_og``
+     - 77.76%, offered 80.40%
+     - 78.56%, offered 78.91%
+     - 79.79%, offered 81.03%
+     - 79.64%, offered 79.66%
 
-The figures were measured with::
+The schedule checker found no mismatch in these runs, so the fabric
+dispatches as the transaction model predicts, and the shortfall against the
+offered load comes from the matching schemes as specified. With one CM
+masked the offered load is 91% of the remaining capacity, and CRRD keeps its
+pointers desynchronized only with deep queues (see the model-only
+throughput), which take far longer than 16 slots to build.
 
-  tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=4 --param M=4 --param K=4 --param Scheme=0 --plusarg test=mask_target --seed 1
+The software mask loses no cell in any build. After the CM failure the
+boundary slot is the predicted one, and the 42 (CRRD), 42 (CMSD) and 47
+(CRRD-OG) lost cells each have their own log entry. The figures were
+measured by ``make test`` in the rows of the table, each of which runs, for
+example::
 
-At 80% offered load the delivered throughput cannot reach 7/8 of slot
-capacity, and at ``N = M = K = 4`` one masked CM leaves 3/4 of it. The run
-also lost 20 events to a full error log, so 8 of the 28 corrupted cells
-have no ``EvLinkCrc`` entry. The full-size run has not been made.
+  tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=8 --param M=8 --param K=8 --param Scheme=0 --plusarg test=mask_target --plusarg mask=software --seed 1
