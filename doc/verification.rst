@@ -1548,7 +1548,11 @@ of the ``buffer`` group, ``top_single_4``, ``top_uniform_crrd``,
 ``top_uniform_crrd_og``, ``top_uniform_random_init``, ``top_reset``,
 ``fault_resync_race``, ``fault_resync_parity``, ``fault_r5_idle``,
 ``fault_mask_in_flight``, ``fault_grant_last_cell`` and ``fault_og_emptied``
-passed. On copies of the tree, ``a_first_grant`` fired when the CRRD link
+passed, and so did the ``matcher`` group again, ``top_registers_crrd``,
+``top_registers_cmsd``, ``top_registers_crrd_og``, ``top_reset_crrd_og``,
+``fault_lost_events``, ``fault_remask_software`` and
+``fault_mask_count_burst`` on the tree with the register and fault tests
+merged in. On copies of the tree, ``a_first_grant`` fired when the CRRD link
 arbiters were given pointer 0, ``a_first_accept`` fired when the VOQ
 arbiters were, ``a_progress`` fired when its bound was set to 2 in a copy
 of the checker, the served-request assertion of the buffer checker fired in
