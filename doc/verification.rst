@@ -745,15 +745,25 @@ elaborate.
        running ports were served, with 8 and 3 free rows at the least. No
        lane became full.
      - 238 s
-   * - ``throughput``, ``N = M = K = 8``, CRRD
-     - failed, 73.79% of slot capacity
-     - 360 s
-   * - ``throughput``, ``N = M = K = 8``, CMSD
-     - failed, 73.43% of slot capacity
-     - 368 s
-   * - ``throughput``, ``N = M = K = 8``, CRRD-OG
-     - passed, 94.97% of slot capacity
-     - 164 s
+   * - ``throughput``, ``N = M = K = 8``, CRRD, two pointer sets and
+       2,048-cell IM buffers
+     - passed, 94.47% of slot capacity (1,209,157 cells)
+     - 1,328 s
+   * - ``throughput``, ``N = M = K = 8``, CMSD, two pointer sets and
+       2,048-cell IM buffers
+     - passed, 94.87% of slot capacity (1,214,360 cells). A first run
+       was stopped at the 3,600 s time-out after the simulator restarted
+       twice on an internal fault.
+     - 699 s
+   * - ``throughput``, ``N = M = K = 8``, CRRD-OG, two pointer sets and
+       2,048-cell IM buffers
+     - passed, 95.00% of slot capacity (1,215,951 cells)
+     - 598 s
+
+The latency, 64-port stall and fill, register, reset and throughput runs of
+the build with two pointer sets and 2,048-cell IM buffers were made two at a
+time on a machine shared with other work, so their times are longer than
+those of a run alone.
 
 Each throughput run simulates about 180,000 cycles of the 64-port top. Run
 alone, the CRRD-OG run took 136 seconds, about 1,300 cycles per second.
