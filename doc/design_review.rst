@@ -191,7 +191,7 @@ of the last ``make test``.
      - ``top_throughput_crrd``, ``top_throughput_cmsd``,
        ``top_throughput_crrd_og``, ``ex_set_alternation`` and the matcher
        unit tests ``matcher_*_set_alternation``.
-     - exists, passes (94.59%, 94.80%, 94.97%)
+     - exists, passes (94.47%, 94.87%, 95.00%)
    * - R16
      - A 4:1 macro select stage on the 1,024-row IM banks moves the first
        output beat of the worst case from 56 to 57 cycles. The earlier
