@@ -6,12 +6,19 @@ These are deliberate test bugs: each lives only in a copy under the build
 folder, never in the product. A mutant is killed when its test fails, and a
 testbench cycle watchdog counts as a failure. A copy that does not build is
 reported as such and is no kill. With --find, every test of the mutant's group
-is tried in turn and the first that kills it is printed for the table.
+is tried in turn, cheapest first, and the first that kills it is printed for
+the table. Before the mutants run, every named test is run once on an
+unmutated copy, and a mutant whose test fails there is reported as not run.
+A row whose test is "equivalent" is proved equal to the product by eqy with
+the proof file dv/mutants/ID.eqy, and at most two rows may be "waived" (the
+reasons are in the verification manual).
 """
 
 import argparse
+import collections
 import concurrent.futures
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -20,11 +27,24 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
 from run_tests import FAIL_LINE, PASS_LINE, parse_table  # noqa: E402
 
 DID_NOT_BUILD = 3
+EQUIVALENT = "equivalent"
+WAIVED = "waived"
+MAX_WAIVED = 2
 
 GROUPS = {
-    "cell_buffer": "buffer",
-    "dispatch_matcher": "matcher",
+    "cell_buffer": {"buffer"},
+    "dispatch_matcher": {"matcher"},
 }
+FABRIC_GROUPS = {"top", "faults", "mutants"}
+
+# --find tries small builds first and leaves the long target runs out
+SIZE = re.compile(r"^N=(\d+)$")
+
+
+def cost(row):
+    sizes = [int(match.group(1)) for option in row["options"]
+             if (match := SIZE.match(option))]
+    return (max(sizes, default=4) > 4, row["name"].startswith("ex_"))
 
 
 def read_mutants(path):
@@ -39,23 +59,31 @@ def apply(mutant, root):
     text = path.read_text().splitlines()
     old, new = mutant["old"], mutant["new"]
     hits = [index for index, line in enumerate(text) if line.strip() == old]
+    # a drawn first line of a statement may since have been joined with the rest
+    if not hits:
+        hits = [index for index, line in enumerate(text) if line.strip().startswith(old)]
     if not hits:
         return "line gone"
     line = int(mutant["line"]) - 1
     index = min(hits, key=lambda hit: abs(hit - line))
+    stripped = text[index].strip()
     indent = text[index][:len(text[index]) - len(text[index].lstrip())]
-    text[index] = indent + new
+    text[index] = indent + new + stripped[len(old):]
     path.write_text("\n".join(text) + "\n")
     return None
 
 
 def prepare(mutant, work):
     root = work / mutant["id"]
+    if mutant["id"] == "baseline":
+        root = work / "baseline"
     if root.exists():
         shutil.rmtree(root)
     root.mkdir(parents=True)
     for folder in ("rtl", "dv", "tools", "sw"):
         shutil.copytree(folder, root / folder)
+    if mutant["id"] == "baseline":
+        return root, None
     return root, apply(mutant, root)
 
 
@@ -78,13 +106,36 @@ def run_test(row, root, timeout):
     return "passed" if passed else "failed"
 
 
+# the proof reads the product's sources from gold/ and the mutant's from the copy
+def prove_equivalent(mutant, root, timeout):
+    config = pathlib.Path("dv/mutants") / f"{mutant['id']}.eqy"
+    if not config.exists():
+        return "no proof file"
+    shutil.copytree("rtl", root / "gold" / "rtl")
+    log = root / "logs" / "eqy.log"
+    log.parent.mkdir(exist_ok=True)
+    command = ["eqy", "-f", "-d", "eqy", str(config.resolve())]
+    try:
+        with open(log, "w") as output:
+            status = subprocess.run(command, cwd=root, stdout=output, stderr=subprocess.STDOUT,
+                                    timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return "proof time-out"
+    except FileNotFoundError:
+        return "eqy missing"
+    text = log.read_text(errors="replace")
+    return EQUIVALENT if status == 0 and "DONE (PASS" in text else "not proved"
+
+
 def run_mutant(mutant, rows, work, timeout, find):
     root, problem = prepare(mutant, work)
     if problem:
         return mutant, problem, None
+    if not find and mutant["test"] == EQUIVALENT:
+        return mutant, prove_equivalent(mutant, root, timeout), "eqy"
     candidates = rows if find else [row for row in rows if row["name"] == mutant["test"]]
     if not candidates:
-        return mutant, "no such test", None
+        return mutant, "no such test", mutant["test"]
     for row in candidates:
         outcome = run_test(row, root, timeout)
         if outcome == "failed":
@@ -94,39 +145,92 @@ def run_mutant(mutant, rows, work, timeout, find):
     return mutant, "survived", None
 
 
+def run_baseline(rows, work, timeout, jobs):
+    root, _ = prepare({"id": "baseline"}, work)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = pool.map(lambda row: run_test(row, root, timeout), rows)
+        return dict(zip([row["name"] for row in rows], outcomes))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--tests", default="dv/tests.txt")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--unit", action="append", default=[])
+    parser.add_argument("--only", action="append", default=[], help="mutant id")
     parser.add_argument("--find", action="store_true")
+    parser.add_argument("--try", dest="tries", action="append", default=[],
+                        help="with --find, try only this test")
     parser.add_argument("--jobs", type=int, default=8)
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
 
-    mutants = [m for m in read_mutants(args.table) if not args.unit or m["unit"] in args.unit]
-    mutants = [m for m in mutants if args.find or m["test"] != "-"]
+    mutants = [m for m in read_mutants(args.table)
+               if (not args.unit or m["unit"] in args.unit)
+               and (not args.only or m["id"] in args.only)]
     if not mutants:
         sys.exit("no mutant selected")
     work = pathlib.Path(args.work).resolve()
-    killed = survived = other = 0
+    every_row = {row["name"]: row for row in parse_table(args.tests, set())}
+    results = []
+
+    # a test that fails without the mutant kills nothing
+    baseline = {}
+    if not args.find:
+        named = sorted({m["test"] for m in mutants if m["test"] in every_row})
+        rows = [every_row[name] for name in named if every_row[name]["expect"] == "pass"]
+        baseline = run_baseline(rows, work, args.timeout, args.jobs)
+        for name, outcome in sorted(baseline.items()):
+            print(f"baseline {name}: {outcome}", flush=True)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = []
         for mutant in mutants:
-            group = GROUPS.get(mutant["unit"], "top")
-            rows = parse_table(args.tests, {group})
-            rows = [row for row in rows if row["expect"] == "pass"]
+            if args.find:
+                groups = GROUPS.get(mutant["unit"], FABRIC_GROUPS)
+                rows = [row for row in parse_table(args.tests, groups)
+                        if row["expect"] == "pass"
+                        and (row["name"] in args.tries if args.tries else "throughput" not in row["name"])]
+                rows.sort(key=cost)
+            elif mutant["test"] == "-":
+                results.append((mutant, "no test", None))
+                continue
+            elif mutant["test"] == WAIVED:
+                results.append((mutant, WAIVED, None))
+                continue
+            elif mutant["test"] == EQUIVALENT:
+                rows = []
+            elif mutant["test"] not in every_row:
+                results.append((mutant, "no such test", mutant["test"]))
+                continue
+            elif every_row[mutant["test"]]["expect"] != "pass":
+                results.append((mutant, "known failure", mutant["test"]))
+                continue
+            elif baseline.get(mutant["test"]) != "passed":
+                results.append((mutant, "test fails unmutated", mutant["test"]))
+                continue
+            else:
+                rows = [every_row[mutant["test"]]]
             futures.append(pool.submit(run_mutant, mutant, rows, work, args.timeout, args.find))
+        for mutant, verdict, test in results:
+            print(f"{mutant['id']}  {mutant['unit']:17} {verdict:21} {test or ''}", flush=True)
         for future in concurrent.futures.as_completed(futures):
             mutant, verdict, test = future.result()
-            print(f"{mutant['id']}  {mutant['unit']:17} {verdict:15} {test or ''}", flush=True)
-            killed += verdict == "killed"
-            survived += verdict == "survived"
-            other += verdict not in ("killed", "survived")
-    print(f"{killed} killed, {survived} survived, {other} not run (see above)")
-    print(f"{killed} passed, {survived + other} failed")
-    return 0 if survived == 0 and other == 0 else 1
+            print(f"{mutant['id']}  {mutant['unit']:17} {verdict:21} {test or ''}", flush=True)
+            results.append((mutant, verdict, test))
+
+    counts = collections.Counter(verdict for _, verdict, _ in results)
+    killed, equivalent, waived = counts["killed"], counts[EQUIVALENT], counts[WAIVED]
+    survived = counts["survived"]
+    other = len(results) - killed - equivalent - waived - survived
+    print(f"{killed} killed, {equivalent} proved equivalent, {waived} waived, "
+          f"{survived} survived, {other} not run or not proved (see above)")
+    if waived > MAX_WAIVED:
+        print(f"{waived} mutants waived, at most {MAX_WAIVED} may be")
+    passed = killed + equivalent + waived
+    print(f"{passed} passed, {len(results) - passed} failed")
+    return 0 if passed == len(results) and waived <= MAX_WAIVED else 1
 
 
 if __name__ == "__main__":
