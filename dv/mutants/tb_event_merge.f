@@ -1,0 +1,5 @@
+rtl/pkg/akm_pkg.sv
+rtl/if/akm_event_if.sv
+rtl/common/akm_rr_arbiter.sv
+rtl/ctl/akm_event_merge.sv
+dv/mutants/tb_event_merge.sv
