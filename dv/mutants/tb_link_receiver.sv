@@ -1,4 +1,4 @@
-module tb_double_claim
+module tb_link_receiver
   import akm_pkg::*;
 #(
     parameter int LinkIndex = 1
@@ -47,8 +47,16 @@ module tb_double_claim
   );
 
   assign buffer_write.reserve_ready = 1'b1;
-  assign link.data = '0;
-  assign link.side = '0;
+
+  // link beats, registered by the receiver one cycle before its beat-0 cycle
+  localparam int BeatZeroCycle = (LinkIndex + 5) % SlotCycles;
+  localparam int DriveCycle = (BeatZeroCycle + SlotCycles - 1) % SlotCycles;
+
+  logic [BeatWidth-1:0] link_data;
+  link_side_t link_side;
+
+  assign link.data = link_data;
+  assign link.side = link_side;
 
   // slot count from the first cycle after reset
   int slot_cycle;
@@ -83,6 +91,29 @@ module tb_double_claim
   claim_event_t expected[$];
   claim_event_t seen[$];
   int errors;
+
+  // cell starts and lost pulses as written by the receiver
+  typedef struct {
+    int   tag;
+    int   queue;
+    logic bad;
+  } cell_start_t;
+
+  cell_start_t expected_starts[$];
+  cell_start_t starts[$];
+  int lost_pulses;
+  int expected_lost;
+
+  always @(posedge clk) begin
+    if (!rst && buffer_write.valid && buffer_write.first) begin
+      cell_start_t item;
+      item.tag   = int'(buffer_write.tag);
+      item.queue = int'(buffer_write.queue);
+      item.bad   = buffer_write.bad;
+      starts.push_back(item);
+    end
+    if (!rst && lost.valid) lost_pulses++;
+  end
 
   function automatic void fail(string message);
     errors++;
@@ -131,15 +162,102 @@ module tb_double_claim
     notice_valid = '0;
   endtask
 
+  // a cell whose beat-0 source made no claim is taken for the lowest claim and marked bad
+  task automatic wrong_source_slot();
+    logic [Modules-1:0] mask;
+    int lowest;
+    int source;
+    cell_start_t item;
+    while (slot_cycle != SlotCycles - 1) @(negedge clk);
+    @(negedge clk);
+    mask = '0;
+    mask[$urandom_range(Modules-1)] = 1'b1;
+    if ($urandom_range(2) == 0) mask[$urandom_range(Modules-1)] = 1'b1;
+    notice_valid = '0;
+    for (int s = 0; s < Modules; s++) begin
+      notice_valid[s][LinkIndex] = mask[s];
+      for (int r = 0; r < Links; r++) notice_port[s][r] = PortWidth'($urandom_range(Ports - 1));
+    end
+    lowest = -1;
+    for (int s = Modules - 1; s >= 0; s--) if (mask[s]) lowest = s;
+    do source = int'($urandom_range(Modules - 1)); while (mask[source]);
+    item.tag   = lowest;
+    item.queue = int'(notice_port[lowest][LinkIndex]);
+    item.bad   = 1'b1;
+    expected_starts.push_back(item);
+    expected_lost += $countones(mask) - 1;
+    if ($countones(mask) >= 2) begin
+      claim_event_t claim;
+      claim.slot = slot_number;
+      claim.detail = '0;
+      claim.detail[Modules-1:0] = mask;
+      claim.detail[DoubleClaimBit] = 1'b1;
+      expected.push_back(claim);
+    end
+    @(negedge clk);
+    notice_valid = '0;
+    while (slot_cycle != DriveCycle) @(negedge clk);
+    for (int beat = 0; beat < CellBeats; beat++) begin
+      link_data = {8{32'($urandom)}};
+      link_side = '0;
+      link_side.valid = 1'b1;
+      link_side.first = (beat == 0);
+      link_side.source = ModuleWidth'(source);
+      link_side.parity = link_side_parity(link_side);
+      @(negedge clk);
+    end
+    link_side = '0;
+  endtask
+
+  task automatic check_starts();
+    if (starts.size() != expected_starts.size()) begin
+      fail($sformatf("%0d cells written, expected %0d", starts.size(), expected_starts.size()));
+    end
+    foreach (expected_starts[c]) begin
+      if (c >= starts.size()) break;
+      if (starts[c].tag != expected_starts[c].tag || starts[c].queue != expected_starts[c].queue
+          || starts[c].bad !== expected_starts[c].bad) begin
+        fail($sformatf(
+             "cell %0d written with tag %0d queue %0d bad %b, expected %0d %0d %b",
+             c,
+             starts[c].tag,
+             starts[c].queue,
+             starts[c].bad,
+             expected_starts[c].tag,
+             expected_starts[c].queue,
+             expected_starts[c].bad
+             ));
+      end
+    end
+    if (lost_pulses != expected_lost) begin
+      fail($sformatf("%0d lost pulses, expected %0d", lost_pulses, expected_lost));
+    end
+    $display("tb: %0d cells with a source that made no claim, %0d lost pulses",
+             expected_starts.size(), lost_pulses);
+  endtask
+
+  string test_name;
+
   initial begin
     errors = 0;
+    lost_pulses = 0;
+    expected_lost = 0;
     notice_valid = '0;
     notice_port = '0;
+    link_data = '0;
+    link_side = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "double_claim";
     rst = 1'b1;
     repeat (4) @(negedge clk);
     rst = 1'b0;
-    for (int slot = 0; slot < Slots; slot++) drive_slot(slot);
-    repeat (4 * SlotCycles) @(negedge clk);
+    if (test_name == "wrong_source") begin
+      for (int slot = 0; slot < Slots / 2; slot++) wrong_source_slot();
+      repeat (4 * SlotCycles) @(negedge clk);
+      check_starts();
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) drive_slot(slot);
+      repeat (4 * SlotCycles) @(negedge clk);
+    end
 
     if (seen.size() != expected.size()) begin
       fail($sformatf("%0d double claim events, expected %0d", seen.size(), expected.size()));
@@ -159,9 +277,9 @@ module tb_double_claim
     end
     $display("tb: %0d slots, %0d double claims expected, %0d seen", Slots, expected.size(),
              seen.size());
-    if (expected.size() == 0) fail("no double claim was driven");
-    if (errors == 0) $display("TEST PASSED: double_claim LinkIndex=%0d", LinkIndex);
-    else $display("TEST FAILED: double_claim LinkIndex=%0d, %0d errors", LinkIndex, errors);
+    if (test_name == "double_claim" && expected.size() == 0) fail("no double claim was driven");
+    if (errors == 0) $display("TEST PASSED: %s LinkIndex=%0d", test_name, LinkIndex);
+    else $display("TEST FAILED: %s LinkIndex=%0d, %0d errors", test_name, LinkIndex, errors);
     $finish;
   end
 
