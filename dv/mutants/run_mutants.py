@@ -17,6 +17,7 @@ reasons are in the verification manual).
 import argparse
 import collections
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -87,6 +88,18 @@ def prepare(mutant, work):
     return root, apply(mutant, root)
 
 
+# a time-out ends the whole process group, so that no simulator is left running
+def call(command, root, timeout, output=None):
+    process = subprocess.Popen(command, cwd=root, stdout=output, stderr=output and subprocess.STDOUT,
+                               start_new_session=True)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, 9)
+        process.wait()
+        raise
+
+
 def run_test(row, root, timeout):
     logs = root / "logs"
     logs.mkdir(exist_ok=True)
@@ -94,7 +107,7 @@ def run_test(row, root, timeout):
     command = ["tools/simulate", "--filelist", row["filelist"], "--top", row["top"],
                "--log", str(log)] + row["options"]
     try:
-        status = subprocess.run(command, cwd=root, timeout=timeout).returncode
+        status = call(command, root, timeout)
     except subprocess.TimeoutExpired:
         return "wall-clock time-out"
     text = log.read_text(errors="replace") if log.exists() else ""
@@ -117,8 +130,7 @@ def prove_equivalent(mutant, root, timeout):
     command = ["eqy", "-f", "-d", "eqy", str(config.resolve())]
     try:
         with open(log, "w") as output:
-            status = subprocess.run(command, cwd=root, stdout=output, stderr=subprocess.STDOUT,
-                                    timeout=timeout).returncode
+            status = call(command, root, timeout, output)
     except subprocess.TimeoutExpired:
         return "proof time-out"
     except FileNotFoundError:
