@@ -1465,3 +1465,303 @@ At 80% offered load the delivered throughput cannot reach 7/8 of slot
 capacity, and at ``N = M = K = 4`` one masked CM leaves 3/4 of it. The run
 also lost 20 events to a full error log, so 8 of the 28 corrupted cells
 have no ``EvLinkCrc`` entry. The full-size run has not been made.
+
+Planted test bugs (mutants)
+---------------------------
+
+The mutant table (``dv/mutants/mutants.tsv``) lists one-line faults in the
+RTL. They are deliberate test bugs. Each is applied to a copy of the tree
+under the build folder, never to the product, and run against the test named
+in its row. ``dv/mutants/draw_mutants.py`` drew the 30 lines once with
+``shuf`` from a fixed random source, 15 from control logic and 15 from the
+rest, out of the candidate lines of ten units, and gave each line the first
+fault of its fixed operator list that applies. The draw fell on eight units
+and on none of the lines of the dispatch matcher or the credit return. The
+table was committed before the runner that applies it. A row is removed only
+when its line is gone or its mutant does not build, and a later draw only
+adds rows.
+
+``make mutants`` runs ``dv/mutants/run_mutants.py``. It first runs every test
+named in the table once on an unmutated copy. It then applies each row and
+runs the row's test, and the row is killed when that test fails (a testbench
+cycle watchdog counts as a failure). A mutant that does not build, a test
+that fails without the mutant, a wall-clock time-out, a missing test and a
+survivor are no kill, and each fails the target. A row whose test is
+``equivalent`` is instead proved equal to the product by eqy with the proof
+file ``dv/mutants/ID.eqy``, which reads the product's sources from
+``gold/rtl`` and the mutant's from ``rtl`` of the copy. An unproved or
+timed-out proof fails the target. A row marked ``waived`` passes with the
+reason given below, and more than two waived rows fail the target.
+
+The RTL has changed since the draw, so the runner finds each line by its old
+text, taking the match nearest the drawn line number. A line whose text now
+begins with the old text also matches, with the rest of the line kept. This
+applies to M14, whose drawn line was the first line of a statement that has
+since moved into ``akm_port_counters`` and been joined with its second line.
+With ``--find`` the runner tries every passing test of the row's group,
+16-port and smaller builds first and the throughput runs not at all, and
+prints the first that kills the row.
+
+Removed rows
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - unit
+     - reason
+   * - M04
+     - control
+     - Line gone. The drawn line was part of the refusal condition of the
+       fault manager's registers. That condition was rewritten with the new
+       register kinds of the masking counters and split over two lines, so
+       no line holds the drawn text.
+   * - M12
+     - crossbar
+     - Does not build. The fault turns the ``<=`` of a non-blocking
+       assignment into ``<``, which leaves an expression where a statement
+       must be.
+
+Both removed rows were control rows, so the table holds 13 control rows and
+15 others.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - unit
+     - kind
+     - result
+     - test or reason
+   * - M01
+     - cell buffer
+     - control
+     - killed
+     - ``buffer_im_full_rate``
+   * - M02
+     - cell buffer
+     - control
+     - killed
+     - ``buffer_im_full_rate``
+   * - M03
+     - cell buffer
+     - control
+     - killed
+     - ``buffer_im_full_rate``
+   * - M05
+     - link receiver
+     - control
+     - killed
+     - ``top_single_4``
+   * - M06
+     - ingress port
+     - control
+     - killed
+     - ``top_single_4``
+   * - M07
+     - fault manager
+     - control
+     - killed
+     - ``fault_r5_sideband``
+   * - M08
+     - ingress port
+     - control
+     - killed
+     - ``top_single_4``
+   * - M09
+     - event merge
+     - control
+     - killed
+     - ``mutant_event_merge_4`` (new)
+   * - M10
+     - egress port
+     - control
+     - killed
+     - ``top_single_4``
+   * - M11
+     - ingress port
+     - control
+     - killed
+     - ``top_errors_4``
+   * - M13
+     - link receiver
+     - control
+     - killed
+     - ``top_single_4``
+   * - M14
+     - port counters
+     - control
+     - killed
+     - ``top_single_4``
+   * - M15
+     - VOQ manager
+     - control
+     - killed
+     - ``mutant_grant_check_crrd`` (new)
+   * - M16
+     - VOQ manager
+     - data
+     - killed
+     - ``top_uniform_crrd_og``
+   * - M17
+     - VOQ manager
+     - data
+     - killed
+     - ``top_uniform_crrd_og``
+   * - M18
+     - cell buffer
+     - data
+     - killed
+     - ``buffer_om_full_rate``
+   * - M19
+     - VOQ manager
+     - data
+     - killed
+     - ``mutant_voq_limit`` (new)
+   * - M20
+     - VOQ manager
+     - data
+     - killed
+     - ``mutant_quiet_reset`` (new)
+   * - M21
+     - central arbiter
+     - data
+     - killed
+     - ``mutant_clean_log_crrd_og`` (new)
+   * - M22
+     - central arbiter
+     - data
+     - killed
+     - ``ex_pointer_access_crrd``
+   * - M23
+     - cell buffer
+     - data
+     - killed
+     - ``buffer_im_full_rate``
+   * - M24
+     - link receiver
+     - data
+     - killed
+     - ``mutant_wrong_source`` (new)
+   * - M25
+     - ingress port
+     - data
+     - equivalent
+     - ``M25.eqy``. ``head_slot`` is read only while a cell waits, and the
+       reset that sets it also empties ``waiting``, so its reset value is
+       never used.
+   * - M26
+     - VOQ manager
+     - data
+     - equivalent
+     - ``M26.eqy``. ``read_error`` is used only together with
+       ``read_hit``, whose reset value is 0, and both reload every cycle
+       after reset.
+   * - M27
+     - cell buffer
+     - data
+     - killed
+     - ``buffer_im_full_rate``
+   * - M28
+     - link receiver
+     - data
+     - killed
+     - ``mutant_double_claim`` (new)
+   * - M29
+     - central arbiter
+     - data
+     - killed
+     - ``top_uniform_crrd_og``
+   * - M30
+     - egress port
+     - data
+     - waived
+     - The mutant sets the reset value of ``cell_bad``, which is read only
+       on a beat that is not the first of its cell. The egress port asks
+       for a cell only at its beat-0 cycle (asserted by the egress port
+       checker) and the buffer returns every cell from its first beat, so
+       the first beat after reset always reloads ``cell_bad``. No test can see the
+       change. A proof needs that read order as an assumption, which the
+       equivalence check of the unit alone does not have.
+
+Tests written for mutants
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Seven rows got a directed test of their own in ``dv/mutants``, listed in the
+test table with the groups ``ci`` and ``mutants``. M19 passed the first 9 and
+M21 the first 6 top-level tests that the search tried, and the search was
+stopped before the fault tests. M24 passed the first 6 top-level tests and
+then ``top_uniform_crrd_og``, ``top_hotspot``, ``fault_og_emptied``,
+``fault_r5_sideband`` and ``fault_c2_unexpected``, because none of them
+gives a cell a beat-0 source that made no claim. M09, M15, M20 and M28 change what no
+existing test checks (the order of merged events, the detail of a grant
+error, an event after reset and the detail of a double claim), so no search
+was run for them. Expected values come from the unit descriptions and the
+register description.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - testbench and build
+     - checks
+   * - ``mutant_grant_check_crrd``, ``mutant_grant_check_crrd_og``
+     - ``tb_grant_check``, the phase-2 block of the VOQ manager alone, 8
+       links, CRRD and CRRD-OG
+     - 40 slots of random grants, some with bad parity, some without a
+       request or with another module, some open. In cycle 5 every link's
+       grant error and its detail (reason in bits 7:6, the grant message in
+       bits 5:0) follow the grant table of the VOQ manager description.
+       Every reason must occur.
+   * - ``mutant_double_claim``
+     - ``tb_link_receiver``, one link receiver, 4 IMs, link 1
+     - 60 slots of notices with random claim masks and no cells. Every slot
+       in which two or more IMs claim the link gives exactly one
+       ``EvNoticeParity`` with the claim mask in bits 7:0, bit 8 set, the
+       slot of the notices and the receiver's location, and no other slot
+       gives one.
+   * - ``mutant_wrong_source``
+     - ``tb_link_receiver``, as above
+     - 30 slots in which one or two IMs claim the link and a cell arrives
+       whose sideband source is an IM that made no claim. Each cell is
+       written with the lowest claiming IM as tag and that claim's port as
+       queue, and marked bad from its first beat. Every other claim gives
+       one ``lost`` pulse, and a slot with two claims gives one
+       ``EvNoticeParity`` as above.
+   * - ``mutant_event_merge_4``, ``mutant_event_merge_3``
+     - ``tb_event_merge``, the event merge with 4 and 3 sources
+     - Every source offers an event in every cycle for 64 cycles. The merged
+       events must come from the sources in turn, each one after the last
+       served.
+   * - ``mutant_voq_limit``
+     - ``tb_admission``, the fabric at ``N = M = K = 3``, CRRD
+     - ``VOQ_LIMIT`` is 3 and the scheduler is stopped. Five cells from one
+       port to one destination give 3 admitted and 2 limit drops in the
+       port's counters. After the scheduler is started the 3 cells are
+       delivered, and a further cell is admitted and delivered.
+   * - ``mutant_quiet_reset``
+     - ``tb_admission``, as above
+     - After the first reset and after a second one, the error log holds no
+       entry and ``IRQ_STATUS`` is 0.
+   * - ``mutant_clean_log_crrd_og``
+     - ``tb_admission``, as above, CRRD-OG
+     - For 60 slots the ports of IM 0 and IM 1 send cells only to OM 0, so
+       requests lose at the CMs and the free outputs give open grants that
+       no VOQ can use. Every cell is delivered, the error log holds no entry
+       and ``IRQ_STATUS`` is 0.
+
+Run
+~~~
+
+``make mutants JOBS=3`` ran all 28 rows on 8 cores shared with other jobs
+and passed: 25 killed, 2 proved equivalent and 1 waived, with every named
+test passing on the unmutated copy first. It took 17 minutes 23 seconds for
+14 baseline runs, 25 simulations and 2 proofs. The proofs took 8 minutes
+16 seconds (M25, 397 partitions) and 9 minutes 23 seconds (M26, 1,358
+partitions), each proving its partitions one at a time, and the last
+simulation ended about 16 minutes after the start. The time on an idle
+machine with ``JOBS`` at the core count has not been measured.
