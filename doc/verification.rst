@@ -1980,9 +1980,10 @@ Run
 
 ``make mutants JOBS=3`` ran all 28 rows on 8 cores shared with other jobs
 and passed: 25 killed, 2 proved equivalent and 1 waived, with every named
-test passing on the unmutated copy first. It took 17 minutes 23 seconds for
-14 baseline runs, 25 simulations and 2 proofs. The proofs took 8 minutes
-16 seconds (M25, 397 partitions) and 9 minutes 23 seconds (M26, 1,358
-partitions), each proving its partitions one at a time, and the last
-simulation ended about 16 minutes after the start. The time on an idle
-machine with ``JOBS`` at the core count has not been measured.
+test passing on the unmutated copy first. It took 6 minutes 32 seconds for
+14 baseline runs, 25 simulations and 2 proofs. The proofs took 1 minute 34
+seconds (M25, 397 partitions) and 2 minutes 33 seconds (M26, 1,358
+partitions), each proving its partitions one at a time. An earlier run of
+the same table under a heavier load took 17 minutes 23 seconds, with 8 and
+9 minutes for the two proofs. The time with ``JOBS`` at the core count has
+not been measured.
