@@ -28,8 +28,9 @@ export SYNTH_LIBS SYNTH_DONT_USE SYNTH_THREADS
 # modules are kept, and the status file lets one miss not hide the others.
 synth-%:
 	@mkdir -p $(SYNTH_DIR)/$*
-	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR)/$* akm_fabric rtl/builds/akm_$*.f \
-	  $(SYNTH_SDC) $(SYNTH_KEEP) >$(SYNTH_DIR)/$*/synth.log 2>&1; echo $$? >$(SYNTH_DIR)/$*/status
+	start=$$(date +%s); TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR)/$* akm_fabric \
+	  rtl/builds/akm_$*.f $(SYNTH_SDC) $(SYNTH_KEEP) >$(SYNTH_DIR)/$*/synth.log 2>&1; \
+	  echo $$? >$(SYNTH_DIR)/$*/status; echo $$(( $$(date +%s) - start )) >$(SYNTH_DIR)/$*/seconds
 	@grep -h "^cells\|^registers" $(SYNTH_DIR)/$*/cells.rpt 2>/dev/null | sed 's/^/$*: /'
 
 # The same units alone, for a quicker look: IM(0), CM(0) and OM(0) with the
@@ -40,8 +41,9 @@ SYNTH_UNITS    := om $(foreach build,$(BUILDS),im_$(build) cm_$(build) top_$(bui
 
 define synth_unit
 	@mkdir -p $(SYNTH_DIR)/units/$(1)
-	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR)/units/$(1) $(2) $(3) $(SYNTH_SDC) $(4) \
-	  >$(SYNTH_DIR)/units/$(1)/synth.log 2>&1; echo $$? >$(SYNTH_DIR)/units/$(1)/status
+	start=$$(date +%s); TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR)/units/$(1) $(2) $(3) \
+	  $(SYNTH_SDC) $(4) >$(SYNTH_DIR)/units/$(1)/synth.log 2>&1; echo $$? >$(SYNTH_DIR)/units/$(1)/status; \
+	  echo $$(( $$(date +%s) - start )) >$(SYNTH_DIR)/units/$(1)/seconds
 endef
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
@@ -72,8 +74,10 @@ synth-summary:
 	  checks=$$(sed -n 's/^worst slack //p' $(SYNTH_DIR)/$$run/cells.rpt 2>/dev/null); \
 	  estimate=$$(grep -o 'slack -\?[0-9.]*' $(SYNTH_DIR)/$$run/estimate.rpt 2>/dev/null \
 	    | awk '{print $$2}' | sort -g | head -1); \
+	  seconds=$$(cat $(SYNTH_DIR)/$$run/seconds 2>/dev/null); \
+	  memory=$$(sed -n 's/^peak memory //p' $(SYNTH_DIR)/$$run/cells.rpt 2>/dev/null); \
 	  echo "$$run: status $$status, setup slack $${estimate:-none} ps by the layout estimate," \
-	    "$${checks:-none} ps unbuffered"; \
+	    "$${checks:-none} ps unbuffered, $${seconds:-unknown} s, peak memory $${memory:-unknown}"; \
 	  [ "$$status" = 0 ] && [ -n "$$estimate" ] && [ -n "$$checks" ] \
 	    && awk "BEGIN { exit !($$estimate >= 0) }" || failed=1; \
 	done; exit $$failed
