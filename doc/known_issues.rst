@@ -43,17 +43,17 @@ Missed targets
        other half of the target, cells lost at most those in flight and each
        logged, is checked by the same test.
    * - 400 MHz at the slow corner for the full 64-port build
-     - CRRD -23 ps, CRRD-OG -34 ps by the synthesis layout estimate
-       (-455 ps and -331 ps without buffering of wide nets). CMSD did not
-       complete.
-     - ``make synth``, one attempt
-     - The paths are the ``VOQ_LIMIT`` broadcast into the admission check,
-       the reset distribution from the synchronizer to every module, and the
-       lowest-set-bit step of the 64-input round-robin arbiter, which
-       synthesis builds as a ripple chain. Each has a known fix (a register
-       on the limit in each IM, one reset stage per module, a parallel-prefix
-       arbiter) that has not been made or measured yet. See the synthesis
-       document.
+     - CRRD -6.3 ps, CMSD -6.4 ps by the synthesis layout estimate
+       (-1,587 ps and -1,374 ps without buffering of wide nets). CRRD-OG has
+       not been run on the current design.
+     - ``make synth-crrd`` and ``make synth-cmsd``, one attempt each
+     - Every path inside the input, central and output modules meets. The
+       misses are top-level wires between kept modules (the accept and
+       sideband of an IM link to CM(7), and ``m_axis_tvalid`` of OM(7)),
+       which synthesis gives about 42 ps of the shared slack and finds to
+       need up to 48 ps. The earlier paths (the ``VOQ_LIMIT`` broadcast, the
+       reset distribution and the ripple arbiter) were changed in the RTL.
+       See the synthesis document.
 
 Failing tests
 -------------
