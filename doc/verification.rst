@@ -1209,14 +1209,16 @@ front end reads. A failed, undecided or timed-out task fails the target.
      - properties
      - engine and depth
      - result
-   * - ``akm_rr_arbiter``, ``Width`` of 1, 2, 3, 5 and 8
+   * - ``akm_rr_arbiter``, ``Width`` of 1, 2, 3, 5, 8 and 64
      - The grant is one-hot or zero, ``grant_valid`` is set exactly when
        some request is, no grant without its request, ``grant_index``
        names the granted bit, and the grant equals the first request at or
        after ``pointer``, wrapping once. A pointer at or past ``Width`` wraps
-       to 0.
-     - ``smtbmc yices``, unbounded (the arbiter has no state, so the
-       induction step closes at once)
+       to 0. The three outputs equal those of the carry-chain arbiter that
+       the prefix form replaced, kept as a reference in ``dv/formal``.
+     - ``smtbmc yices`` up to width 8, ``smtbmc bitwuzla`` at width 64,
+       unbounded (the arbiter has no state, so the induction step closes at
+       once)
      - proved for every width
    * - ``akm_cell_buffer``, IM mode, ``Writers = Readers = 2``,
        ``Queues = 2``, ``Capacity = 4``, ``TagWidth = 2``, flop banks
@@ -1245,6 +1247,11 @@ same wrapper with ``abc pdr`` was still open at frame 19 after about 23 minutes 
 was stopped, so it is not part of the target. The OM mode (reader skip) has
 no proof.
 
+At width 64, yices returned a counterexample to the arbiter proof that cannot
+occur: in its own trace the carry-chain reference grants two bits (request
+``0xC000000000000000``, pointer 62). Bitwuzla, boolector and ``abc pdr``
+each proved the same task, so that task runs on bitwuzla.
+
 Each property also has a concurrent form that runs in simulation.
 ``akm_rr_arbiter_checker`` (``dv/bind``) binds itself to every
 ``akm_rr_arbiter`` and asserts the five arbiter properties. The arbiter has
@@ -1262,8 +1269,8 @@ form.
 
    * - proof
      - time
-   * - ``rr_arbiter`` (5 tasks)
-     - 5 s
+   * - ``rr_arbiter`` (6 tasks)
+     - about 80 s, nearly all at width 64
    * - ``cell_buffer``
      - about 4 minutes
 
