@@ -1323,9 +1323,11 @@ leaves a cover statement unreached.
        some request is, no grant without its request, ``grant_index``
        names the granted bit, and the grant equals the first request at or
        after ``pointer``, wrapping once. A pointer at or past ``Width`` wraps
-       to 0.
-     - ``smtbmc``, unbounded (the arbiter has no state, so the induction
-       step closes at once)
+       to 0. The three outputs equal those of the carry-chain arbiter that
+       the prefix form replaced, kept as a reference in ``dv/formal``.
+     - ``smtbmc yices`` up to width 8, ``smtbmc bitwuzla`` at width 64,
+       unbounded (the arbiter has no state, so the induction step closes at
+       once)
      - proved for every width
    * - ``akm_cell_buffer``, IM mode (tasks ``im_bmc``, ``im_cover``),
        ``Writers = Readers = 2``, ``Queues = 2``, ``Capacity = 4``,
@@ -1525,6 +1527,11 @@ catch the change.
      - ``cells_one`` compares with ``>=`` instead of ``>``
      - a read of a VOQ without an unread cell after an open grant, step 25
 
+At width 64, yices returned a counterexample to the arbiter proof that cannot
+occur: in its own trace the carry-chain reference grants two bits (request
+``0xC000000000000000``, pointer 62). Bitwuzla, boolector and ``abc pdr``
+each proved the same task, so that task runs on bitwuzla.
+
 Each property also has a concurrent form that runs in simulation.
 ``akm_rr_arbiter_checker`` (``dv/bind``) binds itself to every
 ``akm_rr_arbiter`` and asserts the five arbiter properties. The arbiter has
@@ -1576,7 +1583,7 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
    * - task
      - time
    * - ``rr_arbiter`` (6 tasks)
-     - 24 s
+     - about 80 s, nearly all at width 64
    * - ``cell_buffer`` ``im_bmc``
      - 2 min 35 s to 4 min 23 s
    * - ``cell_buffer`` ``om_bmc``
