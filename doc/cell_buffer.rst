@@ -345,8 +345,11 @@ nothing. In every other cycle ``rsp_valid``, ``rsp_rdata`` and ``rsp_error``
 are 0.
 
 ``events`` carries at most one event per cycle, with ``location = Location``.
-When several are pending in one cycle the first in the table below is sent and
-the others are dropped, but every one is counted.
+When several are raised in one cycle the first in the table below is sent and
+the others are lost. ``events.dropped`` gives the number lost in the cycle in
+which the sent event appears, and the fault manager adds it to the lost-event
+counter. A reader that raises both ECC codes in one cycle counts as two
+events. The buffer's own counters count every error.
 
 .. list-table::
    :header-rows: 1

@@ -278,6 +278,10 @@ An event is lost, and counted, only in these places:
    * - ingress port
      - two events
      - it is raised while both are held and none leaves in that cycle
+   * - cell buffer
+     - none
+     - it is raised in a cycle with other events of the buffer, of which
+       one is reported
    * - VOQ manager
      - one event per source (link or VOQ) and class
      - its source and class already hold one that has not left

@@ -99,8 +99,6 @@ Weaknesses
   its mask takes effect. A larger burst, such as VOQ limit drops at many
   ports or a stream of discards at an ingress port, loses events. Each lost
   event is counted, but it has no log entry.
-* The cell buffer reports one event per cycle and loses the others of that
-  cycle without counting them. Its own counters count every error.
 * Resynchronizations started by ``EvCreditParity``, ``EvResyncTimeout`` and
   ``EvLinkUnexpected`` are requested by the events themselves. An event lost
   on the way starts no resynchronization, so a dropped credit message then

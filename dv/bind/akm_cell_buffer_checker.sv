@@ -12,7 +12,8 @@ module akm_cell_buffer_checker
     localparam int RowWidth          = $clog2(Capacity / 2),
     localparam int CellWidth         = RowWidth + 1,
     localparam int FreeWidth         = $clog2(Capacity / 2 + 1),
-    localparam int QueuedWidth       = $clog2(Capacity + 1)
+    localparam int QueuedWidth       = $clog2(Capacity + 1),
+    localparam int SbeWidth          = $clog2(EccWords + 1)
 ) (
     input logic                   clk,
     input logic                   rst,
@@ -45,7 +46,15 @@ module akm_cell_buffer_checker
     input logic [    Readers-1:0] rd_reading,
     input logic [  CellWidth-1:0] rd_cell_now  [Readers],
     input logic [      Banks-1:0] bank_write,
-    input logic [      Banks-1:0] bank_read
+    input logic [      Banks-1:0] bank_read,
+
+    input logic                    double_alloc,
+    input logic                    double_free,
+    input logic                    empty_read,
+    input logic [    SbeWidth-1:0] sbe_count    [Readers],
+    input logic [     Readers-1:0] dbe_cell,
+    input logic                    event_valid,
+    input logic [DroppedWidth-1:0] event_dropped
 );
 
   localparam int RowsPerLane = Capacity / 2;
@@ -225,6 +234,51 @@ module akm_cell_buffer_checker
         model_free[0],
         model_free[1]
     );
+
+  // lost events, counted from the faults that raise them
+  localparam int RaisedWidth = $clog2(2 * Readers + 5);
+
+  logic [RaisedWidth-1:0] fault_raised_q;
+  logic [RaisedWidth-1:0] ecc_raised;
+  logic [RaisedWidth-1:0] raised_q;
+  logic                   sum_wrong_q;
+  logic                   sum_wrong_late_q;
+  logic                   sum_wrong_seen_q;
+  logic                   sum_wrong_onset;
+
+  always_comb begin
+    ecc_raised = '0;
+    for (int reader = 0; reader < Readers; reader++) begin
+      ecc_raised += RaisedWidth'(sbe_count[reader] != '0) + RaisedWidth'(dbe_cell[reader]);
+    end
+  end
+
+  assign sum_wrong_onset = sum_wrong_late_q && !sum_wrong_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fault_raised_q   <= '0;
+      raised_q         <= '0;
+      sum_wrong_q      <= 1'b0;
+      sum_wrong_late_q <= 1'b0;
+      sum_wrong_seen_q <= 1'b0;
+    end else begin
+      fault_raised_q <= RaisedWidth'(double_alloc) + RaisedWidth'(double_free)
+          + RaisedWidth'(empty_read);
+      raised_q <= fault_raised_q + ecc_raised + RaisedWidth'(sum_wrong_onset);
+      sum_wrong_q <= design_sum != SumWidth'(Capacity);
+      sum_wrong_late_q <= sum_wrong_q;
+      sum_wrong_seen_q <= sum_wrong_late_q;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) !rst |-> event_valid == (raised_q != '0))
+  else $error("event reported %0d with %0d events raised", event_valid, raised_q);
+
+  assert property (@(posedge clk) disable iff (rst)
+      !rst |-> event_dropped == DroppedWidth'(raised_q) - DroppedWidth'(event_valid))
+  else $error("%0d events lost with %0d raised and %0d reported", event_dropped, raised_q,
+              event_valid);
 
   // free lists
   for (genvar lane = 0; lane < 2; lane++) begin : gen_free_check

@@ -574,7 +574,9 @@ module akm_cell_buffer
   end
 
   // events, counters and register access
-  logic unused_write_data;
+  logic                    event_valid;
+  logic [DroppedWidth-1:0] event_dropped;
+  logic                    unused_write_data;
 
   assign unused_write_data = ^regs.req_wdata;
 
@@ -589,29 +591,33 @@ module akm_cell_buffer
       .IndSpace   (IndSpace),
       .IndInstance(IndInstance)
   ) u_monitor (
-      .clk         (clk),
-      .rst         (rst),
-      .slot_number (slot_number),
-      .double_alloc(double_alloc),
-      .alloc_cell  (alloc_cell),
-      .double_free (double_free),
-      .free_cell   (free_cell),
-      .empty_read  (empty_read),
-      .empty_queue (head_queue),
-      .sbe_count   (sbe_count),
-      .dbe_cell    (dbe_cell),
-      .ecc_cell    (ecc_cell),
-      .free_count  (free_count),
-      .queued_count(queued_count),
-      .reading     (rd_active),
-      .req_valid   (regs.req_valid),
-      .req_write   (regs.req_write),
-      .req_addr    (regs.req_addr),
-      .rsp_valid   (regs.rsp_valid),
-      .rsp_rdata   (regs.rsp_rdata),
-      .rsp_error   (regs.rsp_error),
-      .event_valid (events.valid),
-      .event_info  (events.event_info)
+      .clk          (clk),
+      .rst          (rst),
+      .slot_number  (slot_number),
+      .double_alloc (double_alloc),
+      .alloc_cell   (alloc_cell),
+      .double_free  (double_free),
+      .free_cell    (free_cell),
+      .empty_read   (empty_read),
+      .empty_queue  (head_queue),
+      .sbe_count    (sbe_count),
+      .dbe_cell     (dbe_cell),
+      .ecc_cell     (ecc_cell),
+      .free_count   (free_count),
+      .queued_count (queued_count),
+      .reading      (rd_active),
+      .req_valid    (regs.req_valid),
+      .req_write    (regs.req_write),
+      .req_addr     (regs.req_addr),
+      .rsp_valid    (regs.rsp_valid),
+      .rsp_rdata    (regs.rsp_rdata),
+      .rsp_error    (regs.rsp_error),
+      .event_valid  (event_valid),
+      .event_info   (events.event_info),
+      .event_dropped(event_dropped)
   );
+
+  assign events.valid   = event_valid;
+  assign events.dropped = event_dropped;
 
 endmodule

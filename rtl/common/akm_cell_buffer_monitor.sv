@@ -43,13 +43,15 @@ module akm_cell_buffer_monitor
     output logic [IndDataWidth-1:0] rsp_rdata,
     output logic                    rsp_error,
 
-    output logic   event_valid,
-    output event_t event_info
+    output logic                      event_valid,
+    output event_t                    event_info,
+    output logic   [DroppedWidth-1:0] event_dropped
 );
 
   localparam int SumWidth = $clog2(2 * Capacity + 2 * Readers + 1);
   localparam int ReaderCountWidth = $clog2(Readers + 1);
   localparam int SbeSumWidth = $clog2(EccWords * Readers + 1);
+  localparam int RaisedWidth = $clog2(2 * Readers + 5);
 
   typedef enum logic [3:0] {
     ItemSbe  = 4'd0,
@@ -186,13 +188,31 @@ module akm_cell_buffer_monitor
     end
   end
 
+  // events raised this cycle, one per fault and one per reader and ecc kind
+  logic [RaisedWidth-1:0] raised_count;
+
+  always_comb begin
+    raised_count = RaisedWidth'(double_alloc_q) + RaisedWidth'(double_free_q)
+        + RaisedWidth'(conservation_onset) + RaisedWidth'(empty_read_q);
+    for (int reader = 0; reader < Readers; reader++) begin
+      raised_count += RaisedWidth'(sbe_count[reader] != '0) + RaisedWidth'(dbe_cell[reader]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      event_valid <= 1'b0;
-      event_info  <= '{code: EvNone, location: '0, detail: '0, slot: '0};
+      event_valid   <= 1'b0;
+      event_info    <= '{code: EvNone, location: '0, detail: '0, slot: '0};
+      event_dropped <= '0;
     end else begin
       event_valid <= next_valid;
-      event_info  <= next_valid ? next_event : '{code: EvNone, location: '0, detail: '0, slot: '0};
+      event_info <= next_valid ? next_event : '{
+          code: EvNone,
+          location: '0,
+          detail: '0,
+          slot: '0
+      };
+      event_dropped <= next_valid ? DroppedWidth'(raised_count - 1'b1) : '0;
     end
   end
 

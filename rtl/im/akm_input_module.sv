@@ -185,9 +185,8 @@ module akm_input_module
     end
   end
 
-  // the buffer charges no cm and reports no lost events
-  assign unit_events[Ports+1].dropped = '0;
-  assign unit_events[Ports+1].charge  = '0;
+  // the buffer charges no cm
+  assign unit_events[Ports+1].charge = '0;
 
   akm_event_merge #(
       .Sources(EventSources)

@@ -137,8 +137,10 @@ module akm_output_module
       .credit (credits)
   );
 
-  // the buffer and the egress ports charge no cm and report no lost events
-  for (genvar source = Links; source < EventSources; source++) begin : g_plain_events
+  // the buffer and the egress ports charge no cm, and the egress ports lose no events
+  assign unit_events[Links].charge = '0;
+
+  for (genvar source = Links + 1; source < EventSources; source++) begin : g_plain_events
     assign unit_events[source].dropped = '0;
     assign unit_events[source].charge  = '0;
   end
