@@ -1351,8 +1351,9 @@ to the file list, the random tests of the dispatch matcher testbench passed
 in the simulator for CRRD and CMSD. For the cell buffer,
 ``akm_cell_buffer_checker`` already asserts conservation, FIFO order against
 its own queue model, the ownership of every allocated, freed and read cell,
-and the allocation of every started cell. The returned tag has no concurrent
-form.
+the allocation of every started cell, and that the events lost in a cycle
+equal the events raised minus the one reported. The returned tag has no
+concurrent form.
 
 .. list-table:: Run time of ``make formal`` on 8 cores shared with other jobs
    :header-rows: 1
