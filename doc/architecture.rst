@@ -201,7 +201,8 @@ two sides and, where a testbench watches it, a monitor modport.
      - A freed or lost cell: valid, egress port ``h`` and source IM.
    * - ``akm_event_if``
      - every unit, fault manager
-     - One event per cycle: valid, code, location and detail.
+     - One event per cycle (valid, code, location and detail), the number of
+       lost events, the masking charges and the resync requests.
    * - ``akm_ctrl_if``
      - register block and fault manager, every unit
      - Scheduler enable, iterations, VOQ limit and CM mask changes.

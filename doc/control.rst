@@ -129,8 +129,9 @@ Fault manager
 
 The lanes are the IMs (0 to ``K-1``), the CMs (``K`` to ``K+M-1``) and the
 OMs (``K+M`` to ``2K+M-1``), in the order in which the top level connects
-them. Link events are taken from the OM lanes, resync timeouts and credit
-errors from the IM lanes. The masking charges are taken from every lane.
+them. Port resync requests are taken from the IM lanes and OM resync
+requests from the OM lanes, each beside the lane's events. The masking
+charges are taken from every lane.
 ``akm_fault_masking`` holds the masking counts, the link error counts, the
 crossings and the mask broadcast.
 
@@ -191,7 +192,7 @@ port) is registered onto ``resync_update``, ``resync_scope`` and
 ``resync_index``, and every pending bit that it covers is cleared. Bits set
 in the same cycle stay pending, so no request is lost. The index of a port
 request is the egress fabric port ``p = j*N + h`` and that of an OM request
-is ``j``.
+is ``j``. A lane request sets its pending bit in the cycle after it arrives.
 
 Indirect answers follow the common rule: the request is registered, the
 counter, log word or log state is read in the next cycle, and the answer is

@@ -202,6 +202,15 @@ and it takes effect at slot ``S = t + 2``. Every unit keeps a 2-bit epoch per
 egress port and advances it for every resynchronization that covers the
 port, so the epochs agree without being sent.
 
+The detecting unit requests a resynchronization on a request bit of its own,
+one per egress port from an IM and one per OM from a link receiver, and not
+through its event, which can be lost. The bit is registered in the cycle after
+detection and passes the module's event merge in one more cycle. For a
+detection in cycle ``c`` the request is held pending in the fault manager from
+cycle ``c + 3`` until a broadcast covers it, and that broadcast is in cycle
+``c + 4`` unless requests ahead of it are pending. Slot ``t`` is the slot of
+the broadcast cycle.
+
 .. list-table::
    :header-rows: 1
 

@@ -99,10 +99,6 @@ Weaknesses
   its mask takes effect. A larger burst, such as VOQ limit drops at many
   ports or a stream of discards at an ingress port, loses events. Each lost
   event is counted, but it has no log entry.
-* Resynchronizations started by ``EvCreditParity``, ``EvResyncTimeout`` and
-  ``EvLinkUnexpected`` are requested by the events themselves. An event lost
-  on the way starts no resynchronization, so a dropped credit message then
-  leaves its pair one credit short.
 * Of the one-line mutants tried on the dispatch matcher (every ``<`` made
   ``<=`` in its four files, and 59 changes of comparisons, logic operators and
   constants in ``akm_matcher_pointers`` and ``akm_dispatch_matcher``), 22 pass

@@ -361,8 +361,9 @@ with ``port`` and ``source_module`` from the claim. ``arrived`` pulses in
 cycle ``x+1`` for every written cell, with the queue and tag of beat 0.
 
 The credit of a cell dropped as unexpected (including one whose notice had
-bad parity) is not returned. The fault manager resynchronizes every port of
-the OM on ``EvLinkUnexpected`` instead.
+bad parity) is not returned. Instead the receiver raises
+``EvLinkUnexpected`` and, on ``events.resync_module`` in the next cycle, a
+request to resynchronize every port of the OM.
 
 Events
 ~~~~~~

@@ -596,6 +596,10 @@ is bound to ``akm_fabric`` and asserts the following.
        counted by the IM, plus the OM pair occupancy, equal 8.
    * - OM pair
      - The OM pair occupancy never exceeds 8.
+   * - resync requests
+     - A bad credit message or a reply timeout in an IM leaves its egress
+       port pending in the fault manager 3 cycles later, and an unexpected
+       cell at a link receiver leaves its OM pending 3 cycles later.
 
 A dispatched cell counts as on its way from the end of cycle 0 of its data
 slot, when the VOQ manager counts it as read, until ``ImToOmLatency + 2``

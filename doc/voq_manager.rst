@@ -399,7 +399,8 @@ whose event is still pending is lost, and the pending event keeps the first
 stamp and detail. The number of events lost in a cycle is reported on
 ``events`` in the cycle after. Every grant error is also charged to its CM on
 ``events`` in the cycle after its detection, whether its event is lost or
-not.
+not. In the same way every credit error and reply timeout requests a
+resynchronization of its egress port on ``events.resync_ports``.
 
 .. list-table::
    :header-rows: 1

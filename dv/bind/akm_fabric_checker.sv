@@ -476,6 +476,40 @@ module akm_fabric_checker
     end
   end
 
+  // every detection that starts a resync is pending in the fault manager three cycles later,
+  // whatever became of its event
+  localparam int ResyncRequestDelay = 3;
+
+  for (genvar i = 0; i < K; i++) begin : g_check_port_resync
+    for (genvar j = 0; j < K; j++) begin : g_om
+      for (genvar h = 0; h < N; h++) begin : g_port
+        wire detected = g_im[i].u_input_module.u_voq_manager.credit_error[h*K+j]
+            || g_im[i].u_input_module.u_voq_manager.timeout_expired[h*K+j];
+        wire pending = u_fault_manager.port_pending[j*N+h];
+
+        a_port_resync_pending :
+        assert property (@(negedge clk) disable iff (in_reset)
+            detected |-> ##ResyncRequestDelay pending)
+        else fail($sformatf("IM %0d requested a resync of port %0d that is not pending", i,
+                            j * N + h));
+      end
+    end
+  end
+
+  for (genvar j = 0; j < K; j++) begin : g_check_module_resync
+    for (genvar r = 0; r < M; r++) begin : g_link
+      wire detected = g_om[j].u_output_module.g_receiver[r].u_link_receiver.unexpected
+          || g_om[j].u_output_module.g_receiver[r].u_link_receiver.misaligned;
+      wire pending = u_fault_manager.module_pending[j];
+
+      a_module_resync_pending :
+      assert property (@(negedge clk) disable iff (in_reset)
+          detected |-> ##ResyncRequestDelay pending)
+      else fail($sformatf("link %0d of OM %0d found an unexpected cell, and no resync is pending",
+                          r, j));
+    end
+  end
+
   final begin
     $display("fabric checker: %0d pair checks, %0d errors", credit_checks, errors);
   end

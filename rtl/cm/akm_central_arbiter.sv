@@ -355,9 +355,11 @@ module akm_central_arbiter
 
   // a regular grant without an accept is charged to this cm
   for (genvar source = 0; source < EventSources; source++) begin : g_event
-    assign link_events[source].valid      = link_event_valid[source];
-    assign link_events[source].event_info = link_event_info[source];
-    assign link_events[source].dropped    = '0;
+    assign link_events[source].valid         = link_event_valid[source];
+    assign link_events[source].event_info    = link_event_info[source];
+    assign link_events[source].dropped       = '0;
+    assign link_events[source].resync_ports  = '0;
+    assign link_events[source].resync_module = 1'b0;
 
     always_comb begin
       link_events[source].charge = '0;

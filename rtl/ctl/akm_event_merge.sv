@@ -20,31 +20,35 @@ module akm_event_merge
 
   localparam int LostWidth = $clog2(Sources + 1);
 
-  logic    [    Sources-1:0]                   arrive;
-  event_t  [    Sources-1:0]                   arrive_info;
-  logic    [    Sources-1:0][DroppedWidth-1:0] arrive_dropped;
-  charge_t [    Sources-1:0][  MaxModules-1:0] arrive_charge;
-  logic    [    Sources-1:0][   FillWidth-1:0] fill;
-  logic    [    Sources-1:0][  PlaceWidth-1:0] first;
-  event_t  [    Sources-1:0][       Depth-1:0] held_info;
-  event_t  [    Sources-1:0]                   head_info;
-  logic    [    Sources-1:0]                   held;
-  logic    [    Sources-1:0]                   full;
-  logic    [    Sources-1:0]                   accept;
-  logic    [    Sources-1:0]                   lost;
-  event_t                                      take_info;
-  logic    [    Sources-1:0]                   take;
-  logic                                        take_valid;
-  logic    [SourceWidth-1:0]                   take_index;
-  logic    [SourceWidth-1:0]                   pointer;
+  logic    [    Sources-1:0]                              arrive;
+  event_t  [    Sources-1:0]                              arrive_info;
+  logic    [    Sources-1:0][           DroppedWidth-1:0] arrive_dropped;
+  charge_t [    Sources-1:0][             MaxModules-1:0] arrive_charge;
+  logic    [    Sources-1:0][MaxModules * MaxPorts - 1:0] sources_resync_ports;
+  logic    [    Sources-1:0]                              sources_resync_module;
+  logic    [    Sources-1:0][              FillWidth-1:0] fill;
+  logic    [    Sources-1:0][             PlaceWidth-1:0] first;
+  event_t  [    Sources-1:0][                  Depth-1:0] held_info;
+  event_t  [    Sources-1:0]                              head_info;
+  logic    [    Sources-1:0]                              held;
+  logic    [    Sources-1:0]                              full;
+  logic    [    Sources-1:0]                              accept;
+  logic    [    Sources-1:0]                              lost;
+  event_t                                                 take_info;
+  logic    [    Sources-1:0]                              take;
+  logic                                                   take_valid;
+  logic    [SourceWidth-1:0]                              take_index;
+  logic    [SourceWidth-1:0]                              pointer;
 
   for (genvar source = 0; source < Sources; source++) begin : g_source
-    assign arrive[source]         = sources[source].valid;
-    assign arrive_info[source]    = sources[source].event_info;
-    assign arrive_dropped[source] = sources[source].dropped;
-    assign arrive_charge[source]  = sources[source].charge;
-    assign held[source]           = (fill[source] != '0);
-    assign full[source]           = (int'(fill[source]) == Depth);
+    assign arrive[source]                = sources[source].valid;
+    assign arrive_info[source]           = sources[source].event_info;
+    assign arrive_dropped[source]        = sources[source].dropped;
+    assign arrive_charge[source]         = sources[source].charge;
+    assign sources_resync_ports[source]  = sources[source].resync_ports;
+    assign sources_resync_module[source] = sources[source].resync_module;
+    assign held[source]                  = (fill[source] != '0);
+    assign full[source]                  = (int'(fill[source]) == Depth);
   end
 
   akm_rr_arbiter #(
@@ -115,20 +119,26 @@ module akm_event_merge
     merged.event_info <= take_info;
   end
 
-  // losses and charges of all sources, passed on with a fixed latency of one cycle
-  logic    [DroppedWidth-1:0] dropped_sum;
-  charge_t [  MaxModules-1:0] charge_sum;
-  logic    [   LostWidth-1:0] lost_count;
+  // losses, charges and resync requests of all sources, passed on with a fixed latency of one cycle
+  logic    [           DroppedWidth-1:0] dropped_sum;
+  charge_t [             MaxModules-1:0] charge_sum;
+  logic    [              LostWidth-1:0] lost_count;
+  logic    [MaxModules * MaxPorts - 1:0] resync_ports_any;
+  logic                                  resync_module_any;
 
   always_comb begin
     lost_count = '0;
     for (int source = 0; source < Sources; source++) begin
       lost_count = lost_count + LostWidth'(lost[source]);
     end
-    dropped_sum = DroppedWidth'(lost_count);
-    charge_sum  = '0;
+    dropped_sum       = DroppedWidth'(lost_count);
+    charge_sum        = '0;
+    resync_ports_any  = '0;
+    resync_module_any = 1'b0;
     for (int source = 0; source < Sources; source++) begin
-      dropped_sum = dropped_sum + arrive_dropped[source];
+      dropped_sum       = dropped_sum + arrive_dropped[source];
+      resync_ports_any  = resync_ports_any | sources_resync_ports[source];
+      resync_module_any = resync_module_any | sources_resync_module[source];
       for (int cm = 0; cm < MaxModules; cm++) begin
         charge_sum[cm].link_kind = link_error_e'(charge_sum[cm].link_kind
             | arrive_charge[source][cm].link_kind);
@@ -140,11 +150,15 @@ module akm_event_merge
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      merged.dropped <= '0;
-      merged.charge  <= '0;
+      merged.dropped       <= '0;
+      merged.charge        <= '0;
+      merged.resync_ports  <= '0;
+      merged.resync_module <= 1'b0;
     end else begin
-      merged.dropped <= dropped_sum;
-      merged.charge  <= charge_sum;
+      merged.dropped       <= dropped_sum;
+      merged.charge        <= charge_sum;
+      merged.resync_ports  <= resync_ports_any;
+      merged.resync_module <= resync_module_any;
     end
   end
 

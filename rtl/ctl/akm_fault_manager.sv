@@ -121,24 +121,30 @@ module akm_fault_manager
 
   for (genvar lane = 0; lane < LowLanes; lane++) begin : g_low_lane
     localparam int Source = (lane < Modules) ? ImLane + lane : OmLane + lane - Modules;
-    assign low_lanes[lane].valid      = events[Source].valid;
-    assign low_lanes[lane].event_info = events[Source].event_info;
-    assign low_lanes[lane].dropped    = events[Source].dropped;
-    assign low_lanes[lane].charge     = '0;
+    assign low_lanes[lane].valid         = events[Source].valid;
+    assign low_lanes[lane].event_info    = events[Source].event_info;
+    assign low_lanes[lane].dropped       = events[Source].dropped;
+    assign low_lanes[lane].charge        = '0;
+    assign low_lanes[lane].resync_ports  = '0;
+    assign low_lanes[lane].resync_module = 1'b0;
   end
 
   for (genvar lane = 0; lane < OwnLane; lane++) begin : g_high_lane
     localparam int Source = (lane < Links) ? CmLane + lane : OmLane + LowOms + lane - Links;
-    assign high_lanes[lane].valid      = events[Source].valid;
-    assign high_lanes[lane].event_info = events[Source].event_info;
-    assign high_lanes[lane].dropped    = events[Source].dropped;
-    assign high_lanes[lane].charge     = '0;
+    assign high_lanes[lane].valid         = events[Source].valid;
+    assign high_lanes[lane].event_info    = events[Source].event_info;
+    assign high_lanes[lane].dropped       = events[Source].dropped;
+    assign high_lanes[lane].charge        = '0;
+    assign high_lanes[lane].resync_ports  = '0;
+    assign high_lanes[lane].resync_module = 1'b0;
   end
 
-  assign high_lanes[OwnLane].valid      = own_valid;
-  assign high_lanes[OwnLane].event_info = own_info;
-  assign high_lanes[OwnLane].dropped    = '0;
-  assign high_lanes[OwnLane].charge     = '0;
+  assign high_lanes[OwnLane].valid         = own_valid;
+  assign high_lanes[OwnLane].event_info    = own_info;
+  assign high_lanes[OwnLane].dropped       = '0;
+  assign high_lanes[OwnLane].charge        = '0;
+  assign high_lanes[OwnLane].resync_ports  = '0;
+  assign high_lanes[OwnLane].resync_module = 1'b0;
 
   akm_event_merge #(
       .Sources(LowLanes),
@@ -160,8 +166,15 @@ module akm_fault_manager
       .merged (high_merged)
   );
 
-  logic unused_merged_charge;
-  assign unused_merged_charge = ^{low_merged.charge, high_merged.charge};
+  logic unused_merged_side;
+  assign unused_merged_side = ^{
+      low_merged.charge,
+      high_merged.charge,
+      low_merged.resync_ports,
+      high_merged.resync_ports,
+      low_merged.resync_module,
+      high_merged.resync_module
+  };
 
   // events lost before the log, every lane and both merges
   logic [DroppedWidth:0] dropped;
@@ -236,7 +249,19 @@ module akm_fault_manager
       .read_mask_count  (read_mask_count)
   );
 
-  // resync requests, queued as pending ports, modules and all
+  // resync requests, queued as pending ports, modules and all. The units request on lanes of
+  // their own beside the events, because an event can be lost on its way here.
+  logic [Modules-1:0][MaxModules * MaxPorts - 1:0] im_resync;
+  logic [Modules-1:0]                              om_resync;
+
+  for (genvar module_index = 0; module_index < Modules; module_index++) begin : g_resync_lane
+    assign im_resync[module_index] = events[ImLane+module_index].resync_ports;
+    assign om_resync[module_index] = events[OmLane+module_index].resync_module;
+  end
+
+  logic unused_resync_lanes;
+  assign unused_resync_lanes = ^im_resync;
+
   logic          [    FabricPorts-1:0] port_new;
   logic          [        Modules-1:0] module_new;
   logic                                all_new;
@@ -254,18 +279,9 @@ module akm_fault_manager
     module_new = '0;
     all_new    = 1'b0;
     for (int im = 0; im < Modules; im++) begin
-      if (arrive[ImLane+im] && ((arrive_info[ImLane+im].code == EvCreditParity)
-          || (arrive_info[ImLane+im].code == EvResyncTimeout))) begin
-        for (int port = 0; port < FabricPorts; port++) begin
-          if (int'(arrive_info[ImLane+im].location) == port) port_new[port] = 1'b1;
-        end
-      end
+      port_new = port_new | im_resync[im][FabricPorts-1:0];
     end
-    for (int om = 0; om < Modules; om++) begin
-      if (arrive[OmLane+om] && arrive_info[OmLane+om].code == EvLinkUnexpected) begin
-        module_new[om] = 1'b1;
-      end
-    end
+    module_new = om_resync;
     if (resync_request) begin
       case (resync_request_scope)
         ResyncAll: all_new = 1'b1;

@@ -413,10 +413,12 @@ module akm_ingress_port
     end
   end
 
-  assign events.valid      = (event_count != '0);
-  assign events.event_info = event_queue[0];
-  assign events.dropped    = DroppedWidth'(event_dropped);
-  assign events.charge     = '0;
+  assign events.valid         = (event_count != '0);
+  assign events.event_info    = event_queue[0];
+  assign events.dropped       = DroppedWidth'(event_dropped);
+  assign events.charge        = '0;
+  assign events.resync_ports  = '0;
+  assign events.resync_module = 1'b0;
 
   akm_port_counters #(
       .Counters  (Counters),

@@ -185,8 +185,10 @@ module akm_input_module
     end
   end
 
-  // the buffer charges no cm
-  assign unit_events[Ports+1].charge = '0;
+  // the buffer charges no cm and requests no resync
+  assign unit_events[Ports+1].charge        = '0;
+  assign unit_events[Ports+1].resync_ports  = '0;
+  assign unit_events[Ports+1].resync_module = 1'b0;
 
   akm_event_merge #(
       .Sources(EventSources)

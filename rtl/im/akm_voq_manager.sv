@@ -379,17 +379,34 @@ module akm_voq_manager
       .event_charge      (event_charge)
   );
 
+  // resync requests by egress port p = j*Ports + h of queue v = h*Modules + j, apart from the
+  // events, which can be lost on their way to the fault manager
+  logic [MaxModules * MaxPorts - 1:0] resync_next;
+
+  always_comb begin
+    resync_next = '0;
+    for (int j = 0; j < Modules; j++) begin
+      for (int h = 0; h < Ports; h++) begin
+        resync_next[j*Ports+h] = credit_error[h*Modules+j] || timeout_expired[h*Modules+j];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      events.valid      <= 1'b0;
-      events.event_info <= '0;
-      events.dropped    <= '0;
-      events.charge     <= '0;
+      events.valid         <= 1'b0;
+      events.event_info    <= '0;
+      events.dropped       <= '0;
+      events.charge        <= '0;
+      events.resync_ports  <= '0;
+      events.resync_module <= 1'b0;
     end else begin
-      events.valid      <= event_found;
-      events.event_info <= event_next;
-      events.dropped    <= event_dropped;
-      events.charge     <= event_charge;
+      events.valid         <= event_found;
+      events.event_info    <= event_next;
+      events.dropped       <= event_dropped;
+      events.charge        <= event_charge;
+      events.resync_ports  <= resync_next;
+      events.resync_module <= 1'b0;
     end
   end
 

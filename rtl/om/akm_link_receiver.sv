@@ -304,6 +304,14 @@ module akm_link_receiver
     else events.charge <= link_charge;
   end
 
+  // an unexpected cell requests a resync of every port of this om, apart from its event
+  always_ff @(posedge clk) begin
+    if (rst) events.resync_module <= 1'b0;
+    else events.resync_module <= unexpected || misaligned;
+  end
+
+  assign events.resync_ports = '0;
+
   always_comb begin
     kind_raise[KindCell]          = cell_bad_event;
     kind_event[KindCell].location = Location;

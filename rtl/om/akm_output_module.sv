@@ -137,12 +137,16 @@ module akm_output_module
       .credit (credits)
   );
 
-  // the buffer and the egress ports charge no cm, and the egress ports lose no events
-  assign unit_events[Links].charge = '0;
+  // the buffer and the egress ports charge no cm and request no resync
+  for (genvar source = Links; source < EventSources; source++) begin : g_plain_events
+    assign unit_events[source].charge        = '0;
+    assign unit_events[source].resync_ports  = '0;
+    assign unit_events[source].resync_module = 1'b0;
+  end
 
-  for (genvar source = Links + 1; source < EventSources; source++) begin : g_plain_events
+  // the egress ports lose no events
+  for (genvar source = Links + 1; source < EventSources; source++) begin : g_lossless_events
     assign unit_events[source].dropped = '0;
-    assign unit_events[source].charge  = '0;
   end
 
   akm_event_merge #(
