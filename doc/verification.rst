@@ -596,6 +596,10 @@ is bound to ``akm_fabric`` and asserts the following.
        counted by the IM, plus the OM pair occupancy, equal 8.
    * - OM pair
      - The OM pair occupancy never exceeds 8.
+   * - resync requests
+     - A bad credit message or a reply timeout in an IM leaves its egress
+       port pending in the fault manager 3 cycles later, and an unexpected
+       cell at a link receiver leaves its OM pending 3 cycles later.
 
 A dispatched cell counts as on its way from the end of cycle 0 of its data
 slot, when the VOQ manager counts it as read, until ``ImToOmLatency + 2``
@@ -1540,8 +1544,9 @@ checks the values that had settled before the change.
 ``akm_cell_buffer_checker`` asserts conservation, FIFO order against its own
 queue model, the ownership of every allocated, freed and read cell, the
 allocation of every started cell, bank conflicts, grants of empty queues,
-and that a request for a queue that holds a cell is served unless the OM
-reader skip applies. The returned tag has no concurrent form.
+that a request for a queue that holds a cell is served unless the OM
+reader skip applies, and that the events lost in a cycle equal the events
+raised minus the one reported. The returned tag has no concurrent form.
 ``akm_dispatch_matcher_checker`` asserts the pointer-set separation from its
 own copy of both sets (``a_phase1_set``, ``a_link_pointer_moves``,
 ``a_voq_pointer_moves``, ``a_slave_pointer_moves``), the iteration-0 grant
