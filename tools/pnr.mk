@@ -1,0 +1,123 @@
+# layout of the 16-port build: gatesyn, laypnr under OpenROAD-flow-scripts,
+# and eqcheck of each routed netlist against its RTL
+
+PNR_DIR       ?= $(abspath $(BUILD_DIR)/pnr)
+PNR_CORES     ?= 3
+PNR_BUILD     := crrd
+PNR_SIZE      := -G Modules=4 -G Ports=4 -G Links=4
+PNR_CONFIG    := $(abspath syn/config.mk)
+PNR_EQ_BUDGET ?= 3600
+
+PNR_UNITS     := cm im om
+PNR_BOXES     := akm_input_module akm_central_module akm_output_module
+
+PNR_TOP_im    := akm_input_module
+PNR_TOP_cm    := akm_central_module
+PNR_TOP_om    := akm_output_module
+PNR_TOP_top   := akm_fabric
+
+PNR_SOURCES_im  := -F rtl/akm_fabric.f $(PNR_SIZE) -G ModuleIndex=0 -G Scheme=$(SCHEME_$(PNR_BUILD))
+PNR_SOURCES_cm  := -F rtl/akm_fabric.f -G Modules=4 -G CentralIndex=0 -G Scheme=$(SCHEME_$(PNR_BUILD))
+PNR_SOURCES_om  := -F rtl/akm_fabric.f $(PNR_SIZE) -G ModuleIndex=0
+PNR_SOURCES_top := -F rtl/builds/akm_$(PNR_BUILD).f -G N=4 -G M=4 -G K=4 \
+                   $(addprefix --blackbox ,$(PNR_BOXES)) --boxes-by-parameters
+
+PNR_SYNTH_LIBS  := $(addprefix --lib ,$(SYNTH_LIBS))
+PNR_COMMA       := ,
+PNR_SPACE       := $(subst x,,x x)
+PNR_EQ_LIBS     := $(subst $(PNR_SPACE),$(PNR_COMMA)$(PNR_SPACE),$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
+PNR_DONT_USE    := $(foreach pattern,$(SYNTH_DONT_USE),--dont-use '$(pattern)')
+
+# the stock flow, run on its own make without this one's flags
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-gate pnr-gate-synth pnr-gate-sim
+
+pnr: tools $(addprefix pnr-unit-,$(PNR_UNITS)) pnr-unit-top pnr-gate
+
+pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-synth-$* pnr-flow-$* pnr-check-$* pnr-eq-$*
+
+# synthesis, with the stages that guide the equivalence check, and the
+# reference it is checked against
+pnr-synth-%:
+	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
+	rm -rf $(PNR_DIR)/$*/eq/in/stages
+	TMPDIR=/tmp gatesyn --top $(PNR_TOP_$*) $(PNR_SOURCES_$*) $(PNR_SYNTH_LIBS) $(PNR_DONT_USE) \
+	  --sdc syn/akm_fabric.sdc --same-polarity --threads $(PNR_CORES) \
+	  --stages $(PNR_DIR)/$*/eq/in/stages -o $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v \
+	  >$(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+	TMPDIR=/tmp gatesyn ref --top $(PNR_TOP_$*) $(PNR_SOURCES_$*) $(PNR_SYNTH_LIBS) \
+	  --findings $(PNR_DIR)/$*/eq/findings.txt -o $(PNR_DIR)/$*/eq/in/ref.v \
+	  >$(PNR_DIR)/$*/eq/ref.log 2>&1 || { tail -20 $(PNR_DIR)/$*/eq/ref.log; exit 1; }
+	@grep "FLOW-040" $(PNR_DIR)/$*/synth/synth.log
+
+# the units are laid out first; the top takes their abstracts
+pnr-flow-%:
+	@mkdir -p $(PNR_DIR)/$*/flow
+	$(PNR_FLOW) LAYOUT_UNIT=$* WORK_HOME=$(PNR_DIR)/$*/flow \
+	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v \
+	  finish generate_abstract >$(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+pnr-flow-top:
+	@mkdir -p $(PNR_DIR)/top/flow $(PNR_DIR)/top/blocks
+	python3 syn/block_views.py $(PNR_DIR)/top/eq/in/ref.v.boxes $(PNR_DIR)/top/blocks \
+	  $(foreach unit,$(PNR_UNITS),$(PNR_TOP_$(unit))=$(PNR_DIR)/$(unit)/flow/results/asap7/akm_$(unit)/base)
+	$(PNR_FLOW) LAYOUT_UNIT=top WORK_HOME=$(PNR_DIR)/top/flow \
+	  SYNTH_NETLIST_FILES=$(PNR_DIR)/top/synth/akm_fabric.v \
+	  LAYOUT_BLOCK_LEFS="$$(cat $(PNR_DIR)/top/blocks/lefs)" \
+	  LAYOUT_BLOCK_WC_LIBS="$$(cat $(PNR_DIR)/top/blocks/wc_libs)" \
+	  LAYOUT_BLOCK_BC_LIBS="$$(cat $(PNR_DIR)/top/blocks/bc_libs)" \
+	  LAYOUT_BLOCK_GDS="$$(cat $(PNR_DIR)/top/blocks/gds)" \
+	  finish >$(PNR_DIR)/top/flow.log 2>&1 || { tail -30 $(PNR_DIR)/top/flow.log; exit 1; }
+
+pnr-check-%:
+	python3 syn/check_layout.py $(PNR_DIR)/$*/flow/reports/asap7/akm_$*/base \
+	  $(PNR_DIR)/$*/flow/logs/asap7/akm_$*/base
+
+# The checker refuses inputs in its working folder, so the netlists sit one
+# folder below it.
+pnr-eq-%:
+	cp $(PNR_DIR)/$*/flow/results/asap7/akm_$*/base/6_final.v $(PNR_DIR)/$*/eq/in/routed.v
+	@printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/routed.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(PNR_TOP_$*)'" \
+	  "verilog_design2_top: '$(PNR_TOP_$*)'" \
+	  "liberty_files: [$(PNR_EQ_LIBS)]" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "hints: ['in/stages']" \
+	  "report_json: 'report.json'" \
+	  "log_file: 'eqcheck.log'" \
+	  "threads: $(PNR_CORES)" \
+	  "budget_wall_s: $(PNR_EQ_BUDGET)" >$(PNR_DIR)/$*/eq/job.yaml
+	cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml >run.log 2>&1; status=$$?; \
+	  tail -5 run.log; echo "eqcheck $*: exit $$status"; exit $$status
+
+# The whole 16-port build in one netlist, simulated from X with the kit's
+# cell models and the project's RAM models.
+PNR_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+pnr-gate-synth:
+	@mkdir -p $(PNR_DIR)/gate
+	TMPDIR=/tmp gatesyn --top akm_fabric -F rtl/builds/akm_$(PNR_BUILD).f -G N=4 -G M=4 -G K=4 \
+	  $(PNR_SYNTH_LIBS) $(PNR_DONT_USE) --sdc syn/akm_fabric.sdc --same-polarity \
+	  --threads $(PNR_CORES) -o $(PNR_DIR)/gate/akm_fabric.v \
+	  >$(PNR_DIR)/gate/synth.log 2>&1 || { tail -20 $(PNR_DIR)/gate/synth.log; exit 1; }
+	@grep "FLOW-040" $(PNR_DIR)/gate/synth.log
+
+PNR_GATE_SLOTS ?= 600
+
+pnr-gate-sim:
+	@printf '%s\n' "-f dv/gate/tb_fabric_gate.f" "-nospecify" $(PNR_DIR)/gate/akm_fabric.v \
+	  $(wildcard $(PNR_CELL_MODELS)/*RVT*.v) $(PNR_CELL_MODELS)/empty.v >$(PNR_DIR)/gate/gate.f
+	$(SIMULATE) --filelist $(PNR_DIR)/gate/gate.f --top tb_fabric_gate \
+	  --plusarg slots=$(PNR_GATE_SLOTS) --seed 1 --log $(PNR_DIR)/gate/sim.log; status=$$?; \
+	  grep "^tb:\|TEST" $(PNR_DIR)/gate/sim.log; exit $$status
+
+pnr-gate: pnr-gate-synth pnr-gate-sim
