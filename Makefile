@@ -70,6 +70,9 @@ include tools/synth.mk
 synth: tools $(addprefix synth-,$(BUILDS))
 	@$(MAKE) --no-print-directory synth-summary
 
+# pnr: layout of the 16-port build, unit by unit, outside CI
+include tools/pnr.mk
+
 # coverage: the ci rows in Verilator with line and branch coverage of rtl/
 coverage:
 	@command -v verilator_coverage >/dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
