@@ -16,11 +16,13 @@ if/akm_match_if.sv
 if/akm_xbar_cfg_if.sv
 if/akm_credit_event_if.sv
 common/akm_reset_sync.sv
+common/akm_reset_stage.sv
 common/akm_slot_timer.sv
 common/akm_rr_arbiter.sv
 common/akm_reg_fanout.sv
 common/akm_port_counters.sv
 common/akm_sram_sp.sv
+common/akm_regfile.sv
 common/akm_secded_enc.sv
 common/akm_secded_dec.sv
 common/akm_cell_buffer_free_list.sv
