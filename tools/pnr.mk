@@ -7,6 +7,7 @@ PNR_BUILD     := crrd
 PNR_SIZE      := -G Modules=4 -G Ports=4 -G Links=4
 PNR_CONFIG    := $(abspath syn/config.mk)
 PNR_EQ_BUDGET ?= 3600
+PNR_IM_CAPACITY := 512
 
 PNR_UNITS     := cm im om
 PNR_BOXES     := akm_input_module akm_central_module akm_output_module
@@ -16,10 +17,11 @@ PNR_TOP_cm    := akm_central_module
 PNR_TOP_om    := akm_output_module
 PNR_TOP_top   := akm_fabric
 
-PNR_SOURCES_im  := -F rtl/akm_fabric.f $(PNR_SIZE) -G ModuleIndex=0 -G Scheme=$(SCHEME_$(PNR_BUILD))
+PNR_SOURCES_im  := -F rtl/akm_fabric.f $(PNR_SIZE) -G ModuleIndex=0 -G Scheme=$(SCHEME_$(PNR_BUILD)) \
+                   -G BufferCapacity=$(PNR_IM_CAPACITY)
 PNR_SOURCES_cm  := -F rtl/akm_fabric.f -G Modules=4 -G CentralIndex=0 -G Scheme=$(SCHEME_$(PNR_BUILD))
 PNR_SOURCES_om  := -F rtl/akm_fabric.f $(PNR_SIZE) -G ModuleIndex=0
-PNR_SOURCES_top := -F rtl/builds/akm_$(PNR_BUILD).f -G N=4 -G M=4 -G K=4 \
+PNR_SOURCES_top := -F rtl/builds/akm_$(PNR_BUILD).f -G N=4 -G M=4 -G K=4 -G ImCapacity=$(PNR_IM_CAPACITY) \
                    $(addprefix --blackbox ,$(PNR_BOXES)) --boxes-by-parameters
 
 PNR_SYNTH_LIBS  := $(addprefix --lib ,$(SYNTH_LIBS))
@@ -106,6 +108,7 @@ PNR_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 pnr-gate-synth:
 	@mkdir -p $(PNR_DIR)/gate
 	TMPDIR=/tmp gatesyn --top akm_fabric -F rtl/builds/akm_$(PNR_BUILD).f -G N=4 -G M=4 -G K=4 \
+	  -G ImCapacity=$(PNR_IM_CAPACITY) \
 	  $(PNR_SYNTH_LIBS) $(PNR_DONT_USE) --sdc syn/akm_fabric.sdc --same-polarity \
 	  --threads $(PNR_CORES) -o $(PNR_DIR)/gate/akm_fabric.v \
 	  >$(PNR_DIR)/gate/synth.log 2>&1 || { tail -20 $(PNR_DIR)/gate/synth.log; exit 1; }
