@@ -19,7 +19,8 @@ export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
 export SDC_FILE        = $(LAYOUT_HOME)/akm_fabric.sdc
 
 # RAM macros of the cell buffers
-LAYOUT_MACROS           = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_64x28
+LAYOUT_MACROS           = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_64x28 \
+                          fakeregfile_128x64
 export ADDITIONAL_LEFS  = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) \
                           $(LAYOUT_BLOCK_LEFS)
 export ADDITIONAL_LIBS  = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
