@@ -19,11 +19,15 @@ import klayout.db
 HEADER = re.compile(r"^// (\w+): (\w+) #\(")
 
 
-def rename_text(source, target, old, new, patterns):
+def rename_text(source, target, old, new, patterns, liberty=False):
     text = source.read_text()
+    if liberty:
+        # The abstract writes the bus type of an interface port such as
+        # link_in\[0\].data without quotes, which the Liberty reader refuses.
+        text = re.sub(r'^(\s*bus_type : )([^";]+);', r'\1"\2";', text, flags=re.M)
     for pattern in patterns:
-        text, count = re.subn(pattern.format(re.escape(old)), lambda match: match.group(0).replace(old, new), text,
-                              flags=re.M)
+        text, count = re.subn(pattern.format(re.escape(old)),
+                              lambda match: match.group(0).replace(old, new), text, flags=re.M)
         if count == 0:
             sys.exit(f"block_views: {source.name} has no match for {pattern.format(old)}")
     target.write_text(text)
@@ -63,7 +67,7 @@ def main():
         for corner in ("WC", "BC"):
             lib = out / f"{name}_{corner}.lib"
             rename_text(results / f"{module}_{corner}.lib", lib, module, name,
-                        [r"^library \({}\)", r'^  cell \("{}"\)'])
+                        [r"^library \({}\)", r'^  cell \("{}"\)'], liberty=True)
             lists[f"{corner.lower()}_libs"].append(lib)
         gds = out / f"{name}.gds"
         rename_gds(results / "6_final.gds", gds, module, name)
