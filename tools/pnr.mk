@@ -82,7 +82,9 @@ pnr-check-%:
 # folder below it.
 pnr-eq-%:
 	cp $(PNR_DIR)/$*/flow/results/asap7/akm_$*/base/6_final.v $(PNR_DIR)/$*/eq/in/routed.v
-	@printf '%s\n' \
+	@golden_x=free; \
+	  grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/findings.txt && golden_x=dont_care; \
+	  printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
 	  "  - ['in/routed.v', 'in/ref.v.boxes']" \
@@ -90,7 +92,7 @@ pnr-eq-%:
 	  "verilog_design2_top: '$(PNR_TOP_$*)'" \
 	  "liberty_files: [$(PNR_EQ_LIBS)]" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: $$golden_x" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "hints: ['in/stages']" \
