@@ -17,6 +17,13 @@ PNR_TOP_cm    := akm_central_module
 PNR_TOP_om    := akm_output_module
 PNR_TOP_top   := akm_fabric
 
+# reset of each checked design, held long enough to pass the reset stages
+PNR_RESET_im  := rst_n: 0, rst_sync: 1
+PNR_RESET_cm  := rst_n: 0, rst_sync: 1
+PNR_RESET_om  := rst_n: 0, rst_sync: 1
+PNR_RESET_top := rst_n: 0
+PNR_RESET_CYCLES := 8
+
 PNR_SOURCES_im  := -F rtl/akm_fabric.f $(PNR_SIZE) -G ModuleIndex=0 -G Scheme=$(SCHEME_$(PNR_BUILD)) \
                    -G BufferCapacity=$(PNR_IM_CAPACITY)
 PNR_SOURCES_cm  := -F rtl/akm_fabric.f -G Modules=4 -G CentralIndex=0 -G Scheme=$(SCHEME_$(PNR_BUILD))
@@ -92,6 +99,8 @@ pnr-eq-%:
 	  "verilog_design2_top: '$(PNR_TOP_$*)'" \
 	  "liberty_files: [$(PNR_EQ_LIBS)]" \
 	  "mode: replace" \
+	  "reset: {$(PNR_RESET_$*)}" \
+	  "reset_cycles: $(PNR_RESET_CYCLES)" \
 	  "golden_x: $$golden_x" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
