@@ -1,9 +1,4 @@
-# Layout of the 16-port build (N = M = K = 4) for OpenROAD-flow-scripts.
-# LAYOUT_UNIT picks the block: im, cm, om, or top with the three as macros.
-# The caller gives the synthesized netlist in SYNTH_NETLIST_FILES and, for
-# top, the abstracts of the units in LAYOUT_BLOCK_LEFS and the per-corner
-# LAYOUT_BLOCK_WC_LIBS and LAYOUT_BLOCK_BC_LIBS.
-
+# layout of the 16-port build, one unit per run (im, cm, om or top)
 LAYOUT_UNIT ?= top
 LAYOUT_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 

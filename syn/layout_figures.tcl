@@ -1,6 +1,4 @@
-# Writes the sign-off figures of a finished layout, one per line, for
-# check_layout.py. Runs at the end of the final report, with the routed
-# parasitics loaded.
+# sign-off figures for check_layout.py, with the routed parasitics loaded
 
 proc slack_of {delay corner} {
   with_output_to_variable text {
