@@ -128,9 +128,10 @@ Results
 
 The figures below are from one run of ``make pnr`` on the RTL that has two
 pointer sets per arbiter, the parameterized IM buffer and a reset register
-stage in every module. The run times are the sums of the flow's steps and
-were measured while other jobs kept the machine's 8 cores loaded several
-times over, so they are upper bounds. Cell counts exclude filler, tap and
+stage in every module. The run times are the sums of the flow's steps up to
+the final report, without the abstracts for the top level. They were
+measured while other jobs kept the machine's 8 cores loaded several times
+over, so they are upper bounds. Cell counts exclude filler, tap and
 decap cells, and the area counts the standard cells and macros placed.
 
 .. list-table:: Units, ``make pnr``
@@ -173,7 +174,17 @@ decap cells, and the area counts the standard cells and macros placed.
      - equal
      - 52.0
    * - OM(0)
-     - OMCELLS
+     - 185,822
+     - 28,638
+     - 32
+     - 50,661
+     - 346.2 x 346.2
+     - 302.2 / 1,098.8
+     - 53.3 / 25.4
+     - 0 of 191,790
+     - 0
+     - equal
+     - 24.1
    * - top level
      - not run
      -
@@ -187,9 +198,11 @@ decap cells, and the area counts the standard cells and macros placed.
      -
      -
 
-The equivalence check of the routed IM took 8 minutes and 4.2 GB on two
-threads, and that of the CM 9 seconds. Both start from 8 cycles of reset and
-treat the registers as free (synthesis merges and removes some). Where the
+The equivalence checks of the routed netlists took 8 minutes and 4.2 GB
+(IM), 2.5 minutes and 4.0 GB (OM), both on two threads, and 9 seconds (CM).
+Each starts from 8 cycles of reset and treats the registers as free, since
+synthesis merges and removes some. Without the reset, the check of the IM
+against its synthesized netlist ended after 49 minutes with no answer. Where the
 reference holds values that the language leaves unknown, such as reads past
 the end of an array (in the CM crossbar and in the admission check of the
 ingress port),
