@@ -66,8 +66,12 @@ def main():
         lists["lefs"].append(lef)
         for corner in ("WC", "BC"):
             lib = out / f"{name}_{corner}.lib"
+            # each corner's model gets a library name of its own, as the
+            # timer takes a second library of one name for the first
             rename_text(results / f"{module}_{corner}.lib", lib, module, name,
                         [r"^library \({}\)", r'^  cell \("{}"\)'], liberty=True)
+            rename_text(lib, lib, f"library ({name})", f"library ({name}_{corner})",
+                        [r"^{}"])
             lists[f"{corner.lower()}_libs"].append(lib)
         gds = out / f"{name}.gds"
         rename_gds(results / "6_final.gds", gds, module, name)
