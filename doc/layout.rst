@@ -186,17 +186,17 @@ decap cells, and the area counts the standard cells and macros placed.
      - equal
      - 24.1
    * - top level
+     - 21,603 (synthesis)
+     - 5,013
+     - 12 units
+     -
+     - 2,027.1 x 2,027.1
+     - -1,844 at WC after placement
+     - not reached
+     - not reached
+     - not reached
      - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - stopped in the clock tree step
 
 The equivalence checks of the routed netlists took 8 minutes and 4.2 GB
 (IM), 2.5 minutes and 4.0 GB (OM), both on two threads, and 9 seconds (CM).
@@ -228,12 +228,21 @@ loaded machine, most of it in synthesis.
 Not run
 -------
 
-* The top level was not laid out. Its synthesis runs, and the timing model
-  and abstract of the CM were seen to link into a netlist, but the top's
-  layout, its power grid script included, has never run. The units and the
-  top run one after another, and the machine's load left no time for the top
-  after the three units. Until it runs, the paths between units are timed
-  only against the units' own port constraints.
+* The layout of the top level did not finish. Its floorplan, macro
+  placement, power grid and placement ran, and the run was stopped during
+  the clock tree step, at the end of the time given to the layout. After
+  placement the worst setup slack at WC was -1,844 ps, so the top would not
+  pass as it stands. The worst paths, about -1,100 ps by a timing run on the
+  placed database with estimated wires, run from the credit message outputs
+  of an OM (510 ps after the clock in its timing model) across the
+  2 mm die to the credit inputs of IM(0), whose timing model needs them
+  986 ps before the clock. The credit buses run from every OM to every IM,
+  so they cross the die whatever the placement of the units. A register
+  stage on the credit bus at the OM output or the IM input would remove
+  them. The ingress data of IM(3) also misses by 939 ps, from its die-edge
+  pins with their 750 ps input delay to an IM placed away from the edge.
+  The equivalence check and the report check of the top level were not
+  run.
 * IM(1) to IM(3), CM(1) to CM(3) and OM(1) to OM(3) are not laid out alone,
   and the CMSD and CRRD-OG builds are not laid out.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
