@@ -196,7 +196,7 @@ decap cells, and the area counts the standard cells and macros placed.
      - not reached
      - not reached
      - not run
-     - stopped in the clock tree step
+     - stopped in the clock tree step (out of memory)
 
 The equivalence checks of the routed netlists took 8 minutes and 4.2 GB
 (IM), 2.5 minutes and 4.0 GB (OM), both on two threads, and 9 seconds (CM).
@@ -229,18 +229,20 @@ Not run
 -------
 
 * The layout of the top level did not finish. Its floorplan, macro
-  placement, power grid and placement ran, and the run was stopped during
-  the clock tree step, at the end of the time given to the layout. After
-  placement the worst setup slack at WC was -1,844 ps, so the top would not
-  pass as it stands. The worst paths, about -1,100 ps by a timing run on the
+  placement, power grid and placement ran. In the clock tree step the
+  timing repair reached 16.7 GB and was killed by the operating system
+  while other jobs shared the machine, after three passes that had brought
+  the worst setup slack at WC from -1,844 ps after placement to -1,289 ps,
+  with 3,263 endpoints still failing. The top would not pass as it stands. The worst paths, about -1,100 ps by a timing run on the
   placed database with estimated wires, run from the credit message outputs
   of an OM (510 ps after the clock in its timing model) across the
   2 mm die to the credit inputs of IM(0), whose timing model needs them
   986 ps before the clock. The credit buses run from every OM to every IM,
   so they cross the die whatever the placement of the units. A register
   stage on the credit bus at the OM output or the IM input would remove
-  them. The ingress data of IM(3) also misses by 939 ps, from its die-edge
-  pins with their 750 ps input delay to an IM placed away from the edge.
+  them. The ingress ports of IM(3) also miss, both the data inputs (939 ps)
+  and ``s_axis_tready`` (the worst endpoint before repair), between die-edge
+  pins with their 750 ps port delays and an IM placed away from the edge.
   The equivalence check and the report check of the top level were not
   run.
 * IM(1) to IM(3), CM(1) to CM(3) and OM(1) to OM(3) are not laid out alone,
