@@ -128,9 +128,10 @@ Results
 
 The figures below are from one run of ``make pnr`` on the RTL that has two
 pointer sets per arbiter, the parameterized IM buffer and a reset register
-stage in every module. The run times are the sums of the flow's steps and
-were measured while other jobs kept the machine's 8 cores loaded several
-times over, so they are upper bounds. Cell counts exclude filler, tap and
+stage in every module. The run times are the sums of the flow's steps up to
+the final report, without the abstracts for the top level. They were
+measured while other jobs kept the machine's 8 cores loaded several times
+over, so they are upper bounds. Cell counts exclude filler, tap and
 decap cells, and the area counts the standard cells and macros placed.
 
 .. list-table:: Units, ``make pnr``
@@ -173,23 +174,35 @@ decap cells, and the area counts the standard cells and macros placed.
      - equal
      - 52.0
    * - OM(0)
-     - OMCELLS
+     - 185,822
+     - 28,638
+     - 32
+     - 50,661
+     - 346.2 x 346.2
+     - 302.2 / 1,098.8
+     - 53.3 / 25.4
+     - 0 of 191,790
+     - 0
+     - equal
+     - 24.1
    * - top level
+     - 21,603 (synthesis)
+     - 5,013
+     - 12 units
+     -
+     - 2,027.1 x 2,027.1
+     - -1,844 at WC after placement
+     - not reached
+     - not reached
+     - not reached
      - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - stopped in the clock tree step (out of memory)
 
-The equivalence check of the routed IM took 8 minutes and 4.2 GB on two
-threads, and that of the CM 9 seconds. Both start from 8 cycles of reset and
-treat the registers as free (synthesis merges and removes some). Where the
+The equivalence checks of the routed netlists took 8 minutes and 4.2 GB
+(IM), 2.5 minutes and 4.0 GB (OM), both on two threads, and 9 seconds (CM).
+Each starts from 8 cycles of reset and treats the registers as free, since
+synthesis merges and removes some. Without the reset, the check of the IM
+against its synthesized netlist ended after 49 minutes with no answer. Where the
 reference holds values that the language leaves unknown, such as reads past
 the end of an array (in the CM crossbar and in the admission check of the
 ingress port),
@@ -215,12 +228,23 @@ loaded machine, most of it in synthesis.
 Not run
 -------
 
-* The top level was not laid out. Its synthesis runs, and the timing model
-  and abstract of the CM were seen to link into a netlist, but the top's
-  layout, its power grid script included, has never run. The units and the
-  top run one after another, and the machine's load left no time for the top
-  after the three units. Until it runs, the paths between units are timed
-  only against the units' own port constraints.
+* The layout of the top level did not finish. Its floorplan, macro
+  placement, power grid and placement ran. In the clock tree step the
+  timing repair reached 16.7 GB and was killed by the operating system
+  while other jobs shared the machine, after three passes that had brought
+  the worst setup slack at WC from -1,844 ps after placement to -1,289 ps,
+  with 3,263 endpoints still failing. The top would not pass as it stands. The worst paths, about -1,100 ps by a timing run on the
+  placed database with estimated wires, run from the credit message outputs
+  of an OM (510 ps after the clock in its timing model) across the
+  2 mm die to the credit inputs of IM(0), whose timing model needs them
+  986 ps before the clock. The credit buses run from every OM to every IM,
+  so they cross the die whatever the placement of the units. A register
+  stage on the credit bus at the OM output or the IM input would remove
+  them. The ingress ports of IM(3) also miss, both the data inputs (939 ps)
+  and ``s_axis_tready`` (the worst endpoint before repair), between die-edge
+  pins with their 750 ps port delays and an IM placed away from the edge.
+  The equivalence check and the report check of the top level were not
+  run.
 * IM(1) to IM(3), CM(1) to CM(3) and OM(1) to OM(3) are not laid out alone,
   and the CMSD and CRRD-OG builds are not laid out.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
