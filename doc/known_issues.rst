@@ -44,12 +44,18 @@ Missed targets
        ``m_axis_tvalid`` of OM(7)), which synthesis gives about 42 ps of the
        cycle and finds to need up to 48 ps. See the synthesis document.
    * - ``make pnr`` on the 16-port build
-     - IM(0) and CM(0) routed with no unrouted net, no router DRC violation,
-       positive setup and hold slack at WC and BC, and equivalence proved.
-       OM(0) and the top level with the units as macros are not complete.
+     - IM(0), CM(0) and OM(0) each routed with no unrouted net, no router
+       DRC violation, positive setup and hold slack at WC and BC, and
+       equivalence proved. The top level with the units as macros reached
+       -1,289 ps of setup slack after placement and timing repair.
      - ``make pnr``, one attempt
-     - The three units and the top run one after another, and the top level
-       has never run. See the layout document.
+     - The worst top-level paths are the credit messages from every OM to
+       every IM (about -1.1 ns), which cross the die wherever the units are
+       placed, and the ingress ports of an IM placed far from the pins. A
+       register stage on the credit bus is the known fix and has not been
+       made. The top's clock tree step ran out of memory, so its routing,
+       hold timing, equivalence and report checks never ran. See the layout
+       document.
 
 Failing tests
 -------------
@@ -103,7 +109,8 @@ Weaknesses
   events). Each lost event is counted, but it has no log entry.
 * The equivalence check of the routed input and central modules lets the
   netlist take any value where the RTL reads past the end of an array (in
-  the CM crossbar and in the admission check of the ingress port, at
+  the CM crossbar and in the admission check of the ingress port, where
+  the read of ``admit.blocked`` can pass the end of its range, at
   ``N = M = K = 4``). Whether such a read can reach an output has not been
   checked, and the reads should be removed from the RTL.
 * Three one-line changes of the matcher's generate loops build in the
