@@ -43,13 +43,14 @@ Missed targets
        other half of the target, cells lost at most those in flight and each
        logged, is checked by the same test.
    * - 400 MHz at the slow corner for the full 64-port build
-     - CRRD -6.3 ps, CMSD -6.4 ps by the synthesis layout estimate
-       (-1,587 ps and -1,374 ps without buffering of wide nets). CRRD-OG has
-       not been run on the current design.
-     - ``make synth-crrd`` and ``make synth-cmsd``, one attempt each
+     - CRRD -6.3 ps, CMSD -6.4 ps, CRRD-OG -6.3 ps by the synthesis layout
+       estimate (-1,587 ps, -1,374 ps and -1,350 ps without buffering of
+       wide nets).
+     - ``make synth-crrd``, ``make synth-cmsd`` and ``make synth-crrd_og``,
+       one attempt each
      - Every path inside the input, central and output modules meets. The
        misses are top-level wires between kept modules (the accept and
-       sideband of an IM link to CM(7), and ``m_axis_tvalid`` of OM(7)),
+       sideband of an IM link to a CM, and ``m_axis_tvalid`` of OM(7)),
        which synthesis gives about 42 ps of the shared slack and finds to
        need up to 48 ps. The earlier paths (the ``VOQ_LIMIT`` broadcast, the
        reset distribution and the ripple arbiter) were changed in the RTL.

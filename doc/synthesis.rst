@@ -11,7 +11,7 @@ Each scheme is synthesized whole in one run (``make synth-crrd``,
 ``make synth-cmsd``, ``make synth-crrd_og``). The input, central and output
 modules keep their boundaries, every other module is flattened into its
 parent, and each of the 24 module instances is built with its own
-parameters. A run took 35 to 56 minutes and about 5 GB with 4 threads on a
+parameters. A run took 19 to 56 minutes and about 5 GB with 4 threads on a
 shared machine. ``make synth-units`` builds IM(0), CM(0) and OM(0) of every scheme
 alone with the fabric constraints on their own ports, and the top level with
 the three modules as black boxes. The reports are written to
@@ -92,12 +92,12 @@ place. Every build has 1,352 macros: 640 of ``fakeram7_256x256``, 640 of
      - 35 min
      - 5.0 GB
    * - ``make synth-crrd_og``
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 5,081,373
+     - 905,810
+     - -6.3 ps
+     - -1,350 ps
+     - 19 min
+     - 5.1 GB
 
 .. list-table:: Modules of the whole builds
    :header-rows: 1
@@ -123,6 +123,13 @@ place. Every build has 1,352 macros: 640 of ``fakeram7_256x256``, 640 of
      - 56,391 to 56,394
      - 136
      - +4.0 to +6.6 ps
+   * - ``akm_input_module``
+     - CRRD-OG
+     - 8
+     - 326,725 to 333,919
+     - 56,700 to 56,704
+     - 136
+     - +5.0 to +6.6 ps
    * - ``akm_central_module``
      - CRRD, CMSD
      - 8
@@ -130,6 +137,13 @@ place. Every build has 1,352 macros: 640 of ``fakeram7_256x256``, 640 of
      - 3,106
      - 0
      - +12.8 to +19.2 ps
+   * - ``akm_central_module``
+     - CRRD-OG
+     - 8
+     - 17,554 to 17,627
+     - 3,219
+     - 0
+     - +11.7 to +14.8 ps
    * - ``akm_output_module``
      - CRRD
      - 8
@@ -138,7 +152,7 @@ place. Every build has 1,352 macros: 640 of ``fakeram7_256x256``, 640 of
      - 33
      - +2.4 to +15.9 ps
    * - ``akm_output_module``
-     - CMSD
+     - CMSD, CRRD-OG
      - 8
      - 276,314 to 278,110
      - 51,811 to 51,812
@@ -158,13 +172,22 @@ place. Every build has 1,352 macros: 640 of ``fakeram7_256x256``, 640 of
      - 11,947
      - 0
      - -6.4 ps
+   * - ``akm_fabric`` (CSR, fault manager, reset)
+     - CRRD-OG
+     - 1
+     - 66,630
+     - 11,947
+     - 0
+     - -6.3 ps
 
-The worst paths of both builds by the layout estimate are wires of the top
-level between kept modules. In ``make synth-crrd`` the accept and the
+The worst paths of all three builds by the layout estimate are wires of the
+top level between kept modules. In ``make synth-crrd`` the accept and the
 sideband of link 7 from IM(7) to CM(7) miss by 6.3 ps, and ``m_axis_tvalid``
 of OM(7) to its output ports by 1.9 ps. In ``make synth-cmsd`` the accept and
 sideband of link 7 from IM(1) to CM(7) miss by 6.4 ps, and ``m_axis_tvalid``
-of OM(7) by 2.8 ps. Each is a single buffer that the estimate leaves to
+of OM(7) by 2.8 ps. In ``make synth-crrd_og`` the sideband and accept of
+link 0 from IM(4) to CM(0) miss by 6.3 ps, and ``m_axis_tvalid`` of OM(7) by
+2.7 ps. Each is a single buffer that the estimate leaves to
 layout, given 41.6 to 42.5 ps between the times that synthesis assigned to
 the two module ports and found to need 44.3 to 48.1 ps. The paths inside
 the modules all meet, with the least slack shown above. As whole paths these
@@ -175,8 +198,8 @@ miss therefore lies in how synthesis shares the slack of each path between
 the two modules and the top-level wire, and not in the logic. It has not been
 closed, because a second run of the whole build did not fit in the time.
 
-The unbuffered worst path of both builds runs from the slot timer of the
-dispatch matcher of an IM (IM(0) in CRRD, IM(1) in CMSD) through the
+The unbuffered worst path of every build runs from the slot timer of the
+dispatch matcher of an IM (IM(0) in CRRD, IM(1) in CMSD, IM(6) in CRRD-OG) through the
 write-data select of the buffer to the write data of one bank, which drives
 the four macro pairs of the 1,024-row bank. Its last net, unbuffered, costs
 1,383 ps in CRRD. The layout estimate buffers it.
@@ -335,9 +358,8 @@ per ingress port, 16 beats per egress port).
 Not run
 -------
 
-* ``make synth-crrd_og`` was not run on this design. A whole build takes 35
-  to 56 minutes on the shared machine, and only one runs at a time.
-* No second attempt of ``make synth-crrd`` or ``make synth-cmsd`` was run.
+* No second attempt of any whole build was run, so the misses of about 6 ps
+  on top-level wires remain.
 * ``make synth-units`` was not run again after the pointer sets and the
   2,048-cell buffers were merged.
 * Hold is not timed here.
