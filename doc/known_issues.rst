@@ -32,17 +32,19 @@ Missed targets
        target, cells lost at most those in flight and each logged, passes
        in every row.
    * - 400 MHz at the slow corner for the full 64-port build
-     - CRRD -6.3 ps, CMSD -6.4 ps by the synthesis layout estimate
-       (-1,587 ps and -1,374 ps without buffering of wide nets). CRRD-OG was
-       not completed on the current design.
-     - ``make synth-crrd`` and ``make synth-cmsd``
-     - Two attempts for CRRD (-23 ps before the changes of the reset tree,
-       the threshold registers and the arbiter) and one for CMSD, whose
-       earlier run did not complete. Every path inside the input, central
-       and output modules meets. The misses are top-level wires between
-       kept modules (the accept and sideband of an IM link into CM(7), and
-       ``m_axis_tvalid`` of OM(7)), which synthesis gives about 42 ps of the
-       cycle and finds to need up to 48 ps. See the synthesis document.
+     - CRRD -6.3 ps, CMSD -6.4 ps, CRRD-OG -6.3 ps by the synthesis layout
+       estimate (-1,587 ps, -1,374 ps and -1,350 ps without buffering of
+       wide nets)
+     - ``make synth-crrd``, ``make synth-cmsd``, ``make synth-crrd_og``
+     - Two attempts for CRRD and CRRD-OG (-23 ps and -34 ps before the
+       changes of the reset tree, the threshold registers and the arbiter)
+       and one complete run for CMSD, whose earlier run was stopped when the
+       machine ran out of memory. Every path inside the input, central and
+       output modules meets. The misses are single top-level wires between
+       kept modules (the accept and sideband of one IM link into a CM, and
+       ``m_axis_tvalid`` of OM(7) at -1.9 to -2.8 ps), which synthesis gives
+       about 42 ps of the cycle and finds to need 44 to 48 ps. Both ends are
+       registered with ample slack. See the synthesis document.
    * - ``make pnr`` on the 16-port build
      - IM(0), CM(0) and OM(0) each routed with no unrouted net, no router
        DRC violation, positive setup and hold slack at WC and BC, and
