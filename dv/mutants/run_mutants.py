@@ -55,21 +55,27 @@ def read_mutants(path):
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
+def folded(text):
+    return " ".join(text.split())
+
+
 def apply(mutant, root):
     path = root / mutant["file"]
     text = path.read_text().splitlines()
     old, new = mutant["old"], mutant["new"]
-    hits = [index for index, line in enumerate(text) if line.strip() == old]
+    # the formatter may have realigned the drawn line, so runs of blanks count as one
+    hits = [index for index, line in enumerate(text) if folded(line) == folded(old)]
+    rest = {index: "" for index in hits}
     # a drawn first line of a statement may since have been joined with the rest
     if not hits:
         hits = [index for index, line in enumerate(text) if line.strip().startswith(old)]
+        rest = {index: text[index].strip()[len(old):] for index in hits}
     if not hits:
         return "line gone"
     line = int(mutant["line"]) - 1
     index = min(hits, key=lambda hit: abs(hit - line))
-    stripped = text[index].strip()
     indent = text[index][:len(text[index]) - len(text[index].lstrip())]
-    text[index] = indent + new + stripped[len(old):]
+    text[index] = indent + new + rest[index]
     path.write_text("\n".join(text) + "\n")
     return None
 
