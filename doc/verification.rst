@@ -1973,6 +1973,8 @@ text, taking the match nearest the drawn line number. A line whose text now
 begins with the old text also matches, with the rest of the line kept. This
 applies to M14, whose drawn line was the first line of a statement that has
 since moved into ``akm_port_counters`` and been joined with its second line.
+Runs of blanks are folded in the comparison, so a line that the formatter
+realigned keeps its mutant (M20).
 With ``--find`` the runner tries every passing test of the row's group,
 16-port and smaller builds first and the throughput runs not at all, and
 prints the first that kills the row.
