@@ -36,7 +36,7 @@ GROUPS = {
     "cell_buffer": {"buffer"},
     "dispatch_matcher": {"matcher"},
 }
-FABRIC_GROUPS = {"top", "faults", "mutants"}
+FABRIC_GROUPS = {"top", "faults", "voq", "link", "events"}
 
 # --find tries small builds first and leaves the long target runs out
 SIZE = re.compile(r"^N=(\d+)$")

@@ -7,4 +7,4 @@ rtl/if/akm_credit_event_if.sv
 rtl/if/akm_event_if.sv
 rtl/common/akm_slot_timer.sv
 rtl/om/akm_link_receiver.sv
-dv/mutants/tb_link_receiver.sv
+dv/unit/link_receiver/tb_link_receiver.sv

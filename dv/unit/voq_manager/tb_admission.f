@@ -26,4 +26,4 @@ dv/bfm/akm_axis_sink_bfm.sv
 dv/bfm/akm_apb_bfm.sv
 dv/tb/akm_fabric_harness.sv
 dv/tb/tb_binds.sv
-dv/mutants/tb_admission.sv
+dv/unit/voq_manager/tb_admission.sv

@@ -1,4 +1,4 @@
 rtl/pkg/akm_pkg.sv
 rtl/im/akm_voq_open_grant.sv
 rtl/im/akm_voq_phase2.sv
-dv/mutants/tb_grant_check.sv
+dv/unit/voq_manager/tb_grant_check.sv
