@@ -5,6 +5,8 @@ Lines are drawn once with shuf from a fixed random source, half from control
 logic and half from the rest, across the units listed below. Each drawn line
 gets the first fault of the fixed operator list that applies to it. Rows are
 only ever appended; a later draw adds rows and never changes earlier ones.
+A later draw fills the table back up to --count rows, taking from each kind
+what that kind lacks of its half, and never draws a line already in the table.
 """
 
 import argparse
@@ -81,6 +83,10 @@ def first_fault(text):
     return None
 
 
+def folded(text):
+    return " ".join(text.split())
+
+
 def shuffled(items, count, seed):
     text = "\n".join(f"{index}" for index in range(len(items)))
     generator = random.Random(seed)
@@ -95,22 +101,27 @@ def shuffled(items, count, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--count", type=int, default=30, help="rows the table should hold")
     parser.add_argument("--seed", type=int, default=20261220)
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
-    rows_so_far = [line for line in existing if line and not line.startswith("#")]
-    taken = {tuple(line.split("\t")[2:4]) for line in rows_so_far[1:]}
-    rows = [row for row in candidate_lines(UNITS) if (row[1], str(row[2])) not in taken]
+    rows_so_far = [line.split("\t") for line in existing if line and not line.startswith("#")][1:]
+    taken = {(fields[2], fields[3]) for fields in rows_so_far}
+    # line numbers drift as the sources change, so a drawn line is also known by its text
+    taken |= {(fields[2], folded(fields[5])) for fields in rows_so_far}
+    rows = [row for row in candidate_lines(UNITS)
+            if (row[1], str(row[2])) not in taken and (row[1], folded(row[4][0])) not in taken]
     control = [row for row in rows if row[5] == "control"]
     data = [row for row in rows if row[5] == "data"]
-    drawn = shuffled(control, args.count // 2, args.seed)
-    drawn += shuffled(data, args.count - args.count // 2, args.seed)
+    have_control = sum(fields[4] == "control" for fields in rows_so_far)
+    have_data = len(rows_so_far) - have_control
+    drawn = shuffled(control, max(0, args.count // 2 - have_control), args.seed)
+    drawn += shuffled(data, max(0, args.count - args.count // 2 - have_data), args.seed)
 
     lines = existing or ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(rows_so_far) if rows_so_far else 1
+    next_id = max((int(fields[0][1:]) for fields in rows_so_far), default=0) + 1
     for unit, path, number, _, (old, new), kind in drawn:
         lines.append(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old.strip()}\t{new.strip()}\t-")
         next_id += 1
