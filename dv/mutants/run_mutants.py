@@ -6,9 +6,10 @@ These are deliberate test bugs: each lives only in a copy under the build
 folder, never in the product. A mutant is killed when its test fails, and a
 testbench cycle watchdog counts as a failure. A copy that does not build is
 reported as such and is no kill. With --find, every test of the mutant's group
-is tried in turn, cheapest first, and the first that kills it is printed for
-the table. Before the mutants run, every named test is run once on an
-unmutated copy, and a mutant whose test fails there is reported as not run.
+is tried in turn, cheapest first or in the order of --try, and the first that
+kills it is printed for the table. Every named test also runs once on an
+unmutated copy, in the same pool as the mutants, and a mutant whose test fails
+there is reported as such and is no kill.
 A row whose test is "equivalent" is proved equal to the product by eqy with
 the proof file dv/mutants/ID.eqy, and at most two rows may be "waived" (the
 reasons are in the verification manual).
@@ -23,6 +24,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
 from run_tests import FAIL_LINE, PASS_LINE, parse_table  # noqa: E402
@@ -38,14 +40,15 @@ GROUPS = {
 }
 FABRIC_GROUPS = {"top", "faults", "voq", "link", "events"}
 
-# --find tries small builds first and leaves the long target runs out
+# --find tries unit testbenches and small builds first and leaves the long target runs out
 SIZE = re.compile(r"^N=(\d+)$")
 
 
 def cost(row):
     sizes = [int(match.group(1)) for option in row["options"]
              if (match := SIZE.match(option))]
-    return (max(sizes, default=4) > 4, row["name"].startswith("ex_"))
+    return (max(sizes, default=4) > 4, not row["filelist"].startswith("dv/unit/"),
+            row["name"].startswith("ex_"))
 
 
 def read_mutants(path):
@@ -106,6 +109,37 @@ def call(command, root, timeout, output=None):
         raise
 
 
+# a run ends soon after its log first holds a failure line, since its verdict can no longer
+# change. a build that reports an error exits by itself within the grace time and keeps its status.
+FAILURE_GRACE = 5
+
+
+def call_until_failure(command, root, timeout, log):
+    process = subprocess.Popen(command, cwd=root, start_new_session=True)
+    start = time.monotonic()
+    failed_at = None
+    offset = 0
+    rest = b""
+    while process.poll() is None:
+        now = time.monotonic()
+        if now - start > timeout or (failed_at is not None and now - failed_at > FAILURE_GRACE):
+            os.killpg(process.pid, 9)
+            process.wait()
+            if failed_at is None:
+                raise subprocess.TimeoutExpired(command, timeout)
+            return None
+        if failed_at is None and log.exists():
+            with open(log, "rb") as stream:
+                stream.seek(offset)
+                chunk = rest + stream.read()
+                offset = stream.tell()
+            complete, _, rest = chunk.rpartition(b"\n")
+            if FAIL_LINE.search(complete.decode(errors="replace")):
+                failed_at = now
+        time.sleep(0.5)
+    return process.returncode
+
+
 def run_test(row, root, timeout):
     logs = root / "logs"
     logs.mkdir(exist_ok=True)
@@ -113,12 +147,14 @@ def run_test(row, root, timeout):
     command = ["tools/simulate", "--filelist", row["filelist"], "--top", row["top"],
                "--log", str(log)] + row["options"]
     try:
-        status = call(command, root, timeout)
+        status = call_until_failure(command, root, timeout, log)
     except subprocess.TimeoutExpired:
         return "wall-clock time-out"
     text = log.read_text(errors="replace") if log.exists() else ""
     if not text:
         return "no log"
+    if status is None:
+        return "failed"
     if status == DID_NOT_BUILD:
         return "does not build"
     passed = status == 0 and PASS_LINE.search(text) and not FAIL_LINE.search(text)
@@ -163,11 +199,20 @@ def run_mutant(mutant, rows, work, timeout, find):
     return mutant, "survived", None
 
 
-def run_baseline(rows, work, timeout, jobs):
-    root, _ = prepare({"id": "baseline"}, work)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = pool.map(lambda row: run_test(row, root, timeout), rows)
-        return dict(zip([row["name"] for row in rows], outcomes))
+def timed(function, *arguments):
+    start = time.monotonic()
+    outcome = function(*arguments)
+    return time.monotonic() - start, outcome
+
+
+# rough run time of a row, so that the longest jobs start first; a proof outweighs any test
+PROOF_WEIGHT = 10000
+
+
+def weight(row):
+    sizes = [int(match.group(1)) for option in row["options"]
+             if (match := SIZE.match(option))]
+    return max(sizes, default=3) ** 2 * (1 if row["filelist"].startswith("dv/unit/") else 10)
 
 
 def main():
@@ -179,7 +224,7 @@ def main():
     parser.add_argument("--only", action="append", default=[], help="mutant id")
     parser.add_argument("--find", action="store_true")
     parser.add_argument("--try", dest="tries", action="append", default=[],
-                        help="with --find, try only this test")
+                        help="with --find, try only this test, in the order given")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
@@ -193,50 +238,74 @@ def main():
     every_row = {row["name"]: row for row in parse_table(args.tests, set())}
     results = []
 
-    # a test that fails without the mutant kills nothing
+    # the baseline runs share the pool with the mutants, and the longest jobs go in first
+    jobs = []
     baseline = {}
     if not args.find:
         named = sorted({m["test"] for m in mutants if m["test"] in every_row})
         rows = [every_row[name] for name in named if every_row[name]["expect"] == "pass"]
-        baseline = run_baseline(rows, work, args.timeout, args.jobs)
-        for name, outcome in sorted(baseline.items()):
-            print(f"baseline {name}: {outcome}", flush=True)
+        root, _ = prepare({"id": "baseline"}, work)
+        jobs += [(weight(row), "baseline", row) for row in rows]
+    for mutant in mutants:
+        if args.find:
+            groups = GROUPS.get(mutant["unit"], FABRIC_GROUPS)
+            rows = [row for row in parse_table(args.tests, groups)
+                    if row["expect"] == "pass"
+                    and (row["name"] in args.tries if args.tries else "throughput" not in row["name"])]
+            rows.sort(key=lambda row: args.tries.index(row["name"]) if args.tries else cost(row))
+        elif mutant["test"] == "-":
+            results.append((mutant, "no test", None))
+            continue
+        elif mutant["test"] == WAIVED:
+            results.append((mutant, WAIVED, None))
+            continue
+        elif mutant["test"] == EQUIVALENT:
+            rows = []
+        elif mutant["test"] not in every_row:
+            results.append((mutant, "no such test", mutant["test"]))
+            continue
+        elif every_row[mutant["test"]]["expect"] != "pass":
+            results.append((mutant, "known failure", mutant["test"]))
+            continue
+        else:
+            rows = [every_row[mutant["test"]]]
+        if args.find:
+            order = 0
+        elif mutant["test"] == EQUIVALENT:
+            order = PROOF_WEIGHT
+        else:
+            order = weight(rows[0])
+        jobs.append((order, "mutant", (mutant, rows)))
+    jobs.sort(key=lambda job: -job[0])
 
+    for mutant, verdict, test in results:
+        print(f"{mutant['id']}  {mutant['unit']:17} {verdict:21} {test or ''}", flush=True)
+    finished = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        for mutant in mutants:
-            if args.find:
-                groups = GROUPS.get(mutant["unit"], FABRIC_GROUPS)
-                rows = [row for row in parse_table(args.tests, groups)
-                        if row["expect"] == "pass"
-                        and (row["name"] in args.tries if args.tries else "throughput" not in row["name"])]
-                rows.sort(key=cost)
-            elif mutant["test"] == "-":
-                results.append((mutant, "no test", None))
-                continue
-            elif mutant["test"] == WAIVED:
-                results.append((mutant, WAIVED, None))
-                continue
-            elif mutant["test"] == EQUIVALENT:
-                rows = []
-            elif mutant["test"] not in every_row:
-                results.append((mutant, "no such test", mutant["test"]))
-                continue
-            elif every_row[mutant["test"]]["expect"] != "pass":
-                results.append((mutant, "known failure", mutant["test"]))
-                continue
-            elif baseline.get(mutant["test"]) != "passed":
-                results.append((mutant, "test fails unmutated", mutant["test"]))
-                continue
+        futures = {}
+        for _, kind, item in jobs:
+            if kind == "baseline":
+                futures[pool.submit(timed, run_test, item, root, args.timeout)] = (kind, item)
             else:
-                rows = [every_row[mutant["test"]]]
-            futures.append(pool.submit(run_mutant, mutant, rows, work, args.timeout, args.find))
-        for mutant, verdict, test in results:
-            print(f"{mutant['id']}  {mutant['unit']:17} {verdict:21} {test or ''}", flush=True)
+                mutant, rows = item
+                futures[pool.submit(timed, run_mutant, mutant, rows, work, args.timeout,
+                                    args.find)] = (kind, item)
         for future in concurrent.futures.as_completed(futures):
-            mutant, verdict, test = future.result()
-            print(f"{mutant['id']}  {mutant['unit']:17} {verdict:21} {test or ''}", flush=True)
-            results.append((mutant, verdict, test))
+            kind, item = futures[future]
+            seconds, outcome = future.result()
+            if kind == "baseline":
+                baseline[item["name"]] = outcome
+                print(f"baseline {item['name']}: {outcome} ({seconds:.0f} s)", flush=True)
+            else:
+                finished.append((outcome, seconds))
+
+    # a test that fails without the mutant kills nothing
+    for (mutant, verdict, test), seconds in finished:
+        if not args.find and test in baseline and baseline[test] != "passed":
+            verdict = "test fails unmutated"
+        print(f"{mutant['id']}  {mutant['unit']:17} {verdict:21} {test or ''} ({seconds:.0f} s)",
+              flush=True)
+        results.append((mutant, verdict, test))
 
     counts = collections.Counter(verdict for _, verdict, _ in results)
     killed, equivalent, waived = counts["killed"], counts[EQUIVALENT], counts[WAIVED]
