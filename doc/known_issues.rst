@@ -118,3 +118,8 @@ Weaknesses
 * Three one-line changes of the matcher's generate loops build in the
   simulator but are refused by slang, so ``make lint`` catches them and no
   test does.
+* The planted test bug M30 (a reset value of 1 for the egress port's
+  ``cell_bad``) is waived. No test can see it, because the first beat of
+  every cell reloads the register before it is read, and the equivalence
+  check of the egress port alone cannot prove it without that read order as
+  an assumption.

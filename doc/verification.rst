@@ -1947,26 +1947,45 @@ Planted test bugs (mutants)
 The mutant table (``dv/mutants/mutants.tsv``) lists one-line faults in the
 RTL. They are deliberate test bugs. Each is applied to a copy of the tree
 under the build folder, never to the product, and run against the test named
-in its row. ``dv/mutants/draw_mutants.py`` drew the 30 lines once with
-``shuf`` from a fixed random source, 15 from control logic and 15 from the
-rest, out of the candidate lines of ten units, and gave each line the first
-fault of its fixed operator list that applies. The draw fell on eight units
-and on none of the lines of the dispatch matcher or the credit return. The
-table was committed before the runner that applies it. A row is removed only
-when its line is gone or its mutant does not build, and a later draw only
-adds rows.
+in its row.
 
-``make mutants`` runs ``dv/mutants/run_mutants.py``. It first runs every test
-named in the table once on an unmutated copy. It then applies each row and
-runs the row's test, and the row is killed when that test fails (a testbench
-cycle watchdog counts as a failure). A mutant that does not build, a test
-that fails without the mutant, a wall-clock time-out, a missing test and a
-survivor are no kill, and each fails the target. A row whose test is
-``equivalent`` is instead proved equal to the product by eqy with the proof
-file ``dv/mutants/ID.eqy``, which reads the product's sources from
-``gold/rtl`` and the mutant's from ``rtl`` of the copy. An unproved or
-timed-out proof fails the target. A row marked ``waived`` passes with the
-reason given below, and more than two waived rows fail the target.
+``dv/mutants/draw_mutants.py`` draws lines with ``shuf`` from a fixed random
+source, out of the candidate lines of ten units, and gives each line the
+first fault of its fixed operator list that applies. A line is counted as
+control logic when it holds an ``if``, an equality, a logical operator, a
+``?`` or a state, valid, ready, grant, request or enable signal. The first draw took 30 lines, 15 from
+control logic and 15 from the rest, and the table was committed before the
+runner that applies it. A row is removed only when its line is gone or its
+mutant does not build, and a later draw only adds rows. A later draw fills
+the table back up to 30 rows, takes from each kind what that kind lacks of
+its half, and numbers its rows on from the highest. It never draws a line
+that the table already holds.
+
+Both removed rows (M04 and M12) were control rows, so the second draw took
+two lines from control logic (M31 and M32). The table holds 15 control rows
+and 15 others, on eight units. No row falls on the credit return or the
+crossbar.
+
+``make mutants`` runs ``dv/mutants/run_mutants.py``. It runs every test
+named in the table once on an unmutated copy, and it applies each row to a
+copy of its own and runs the row's test. The row is killed when that test
+fails (a testbench cycle watchdog counts as a failure). A mutant that does
+not build, a test that fails without the mutant, a wall-clock time-out, a
+missing test and a survivor are no kill, and each fails the target. A row
+whose test is ``equivalent`` is instead proved equal to the product by eqy
+with the proof file ``dv/mutants/ID.eqy``, which reads the product's sources
+from ``gold/rtl`` and the mutant's from ``rtl`` of the copy. The proofs keep
+the design hierarchy, so the unchanged submodules that they name stay black
+boxes. An unproved or timed-out proof fails the target. A row marked
+``waived`` passes with the reason given below, and more than two waived rows
+fail the target.
+
+All runs share one pool of ``JOBS`` jobs, and the proofs and the top-level
+runs are started first. A run is stopped 5 seconds after its log first holds
+a failure line, because its verdict can no longer change. Without the stop,
+a mutant that floods its log with errors runs to the end of its test. A
+build that reports an error exits by itself within those 5 seconds and keeps
+its exit status, so it is still reported as not building.
 
 The RTL has changed since the draw, so the runner finds each line by its old
 text, taking the match nearest the drawn line number. A line whose text now
@@ -1975,9 +1994,14 @@ applies to M14, whose drawn line was the first line of a statement that has
 since moved into ``akm_port_counters`` and been joined with its second line.
 Runs of blanks are folded in the comparison, so a line that the formatter
 realigned keeps its mutant (M20).
-With ``--find`` the runner tries every passing test of the row's group,
-16-port and smaller builds first and the throughput runs not at all, and
-prints the first that kills the row.
+
+With ``--find`` the runner tries every passing test of the row's group, the
+unit testbenches and the 16-port and smaller builds first and the throughput
+runs not at all, and prints the first that kills the row. ``--try`` limits
+the search to the tests given, in the order given. Each row names the
+fastest test known to kill it. The unit testbenches were tried first, in
+the order of their measured run time, and a row keeps a top-level test only
+where none of them kills it.
 
 Removed rows
 ~~~~~~~~~~~~
@@ -2000,11 +2024,12 @@ Removed rows
        assignment into ``<``, which leaves an expression where a statement
        must be.
 
-Both removed rows were control rows, so the table holds 13 control rows and
-15 others.
-
 Results
 ~~~~~~~
+
+Every row of this table is a deliberate test bug, planted in a copy of the
+RTL and never in the product. The results are those of the run given under
+Run below. A test marked new was written for its row.
 
 .. list-table::
    :header-rows: 1
@@ -2012,173 +2037,224 @@ Results
    * - row
      - unit
      - kind
+     - operator
+     - test
      - result
-     - test or reason
    * - M01
      - cell buffer
      - control
+     - ``!=`` to ``==``
+     - ``buffer_n3_back_to_back``
      - killed
-     - ``buffer_im_full_rate``
    * - M02
      - cell buffer
      - control
+     - ``if (`` to ``if (!``
+     - ``buffer_n3_back_to_back``
      - killed
-     - ``buffer_im_full_rate``
    * - M03
      - cell buffer
      - control
+     - ``1'b0`` to ``1'b1``
+     - ``buffer_n3_back_to_back``
      - killed
-     - ``buffer_im_full_rate``
    * - M05
      - link receiver
      - control
+     - ``!=`` to ``==``
+     - ``admission_clean_log_crrd_og``
      - killed
-     - ``top_single_4``
    * - M06
      - ingress port
      - control
+     - ``&&`` to ``||``
+     - ``admission_clean_log_crrd_og``
      - killed
-     - ``top_single_4``
    * - M07
      - fault manager
      - control
-     - killed
+     - ``if (`` to ``if (!``
      - ``fault_r5_sideband``
+     - killed
    * - M08
      - ingress port
      - control
+     - ``if (`` to ``if (!``
+     - ``admission_quiet_reset``
      - killed
-     - ``top_single_4``
    * - M09
      - event merge
      - control
+     - ``==`` to ``!=``
+     - ``event_merge_4`` (new)
      - killed
-     - ``mutant_event_merge_4`` (new)
    * - M10
      - egress port
      - control
+     - ``&&`` to ``||``
+     - ``top_errors_3``
      - killed
-     - ``top_single_4``
    * - M11
      - ingress port
      - control
+     - ``!=`` to ``==``
+     - ``admission_quiet_reset``
      - killed
-     - ``top_errors_4``
    * - M13
      - link receiver
      - control
+     - ``if (`` to ``if (!``
+     - ``admission_clean_log_crrd_og``
      - killed
-     - ``top_single_4``
    * - M14
      - port counters
      - control
+     - ``&&`` to ``||``
+     - ``admission_clean_log_crrd_og``
      - killed
-     - ``top_single_4``
    * - M15
      - VOQ manager
      - control
+     - ``+`` to ``-``
+     - ``voq_grant_check_crrd`` (new)
      - killed
-     - ``mutant_grant_check_crrd`` (new)
    * - M16
      - VOQ manager
      - data
-     - killed
+     - ``+`` to ``-``
      - ``top_uniform_crrd_og``
+     - killed
    * - M17
      - VOQ manager
      - data
-     - killed
+     - ``+`` to ``-``
      - ``top_uniform_crrd_og``
+     - killed
    * - M18
      - cell buffer
      - data
+     - ``+`` to ``-``
+     - ``buffer_om_sbe``
      - killed
-     - ``buffer_om_full_rate``
    * - M19
      - VOQ manager
      - data
+     - ``>=`` to ``>``
+     - ``admission_voq_limit`` (new)
      - killed
-     - ``mutant_voq_limit`` (new)
    * - M20
      - VOQ manager
      - data
+     - ``1'b0`` to ``1'b1``
+     - ``admission_quiet_reset`` (new)
      - killed
-     - ``mutant_quiet_reset`` (new)
    * - M21
      - central arbiter
      - data
+     - ``1'b1`` to ``1'b0``
+     - ``admission_clean_log_crrd_og`` (new)
      - killed
-     - ``mutant_clean_log_crrd_og`` (new)
    * - M22
      - central arbiter
      - data
-     - killed
+     - ``1'b1`` to ``1'b0``
      - ``ex_pointer_access_crrd``
+     - killed
    * - M23
      - cell buffer
      - data
+     - ``1'b0`` to ``1'b1``
+     - ``buffer_n3_back_to_back``
      - killed
-     - ``buffer_im_full_rate``
    * - M24
      - link receiver
      - data
+     - ``1'b0`` to ``1'b1``
+     - ``link_receiver_wrong_source`` (new)
      - killed
-     - ``mutant_wrong_source`` (new)
    * - M25
      - ingress port
      - data
-     - equivalent
-     - ``M25.eqy``. ``head_slot`` is read only while a cell waits, and the
-       reset that sets it also empties ``waiting``, so its reset value is
-       never used.
+     - ``1'b0`` to ``1'b1``
+     - ``M25.eqy``
+     - proved equivalent
    * - M26
      - VOQ manager
      - data
-     - equivalent
-     - ``M26.eqy``. ``read_error`` is used only together with
-       ``read_hit``, whose reset value is 0, and both reload every cycle
-       after reset.
+     - ``1'b0`` to ``1'b1``
+     - ``M26.eqy``
+     - proved equivalent
    * - M27
      - cell buffer
      - data
+     - ``1'b0`` to ``1'b1``
+     - ``buffer_n3_back_to_back``
      - killed
-     - ``buffer_im_full_rate``
    * - M28
      - link receiver
      - data
+     - ``1'b1`` to ``1'b0``
+     - ``link_receiver_double_claim`` (new)
      - killed
-     - ``mutant_double_claim`` (new)
    * - M29
      - central arbiter
      - data
+     - ``&`` to ``|``
+     - ``admission_clean_log_crrd_og``
      - killed
-     - ``top_uniform_crrd_og``
    * - M30
      - egress port
      - data
+     - ``1'b0`` to ``1'b1``
+     - none
      - waived
-     - The mutant sets the reset value of ``cell_bad``, which is read only
-       on a beat that is not the first of its cell. The egress port asks
-       for a cell only at its beat-0 cycle (asserted by the egress port
-       checker) and the buffer returns every cell from its first beat, so
-       the first beat after reset always reloads ``cell_bad``. No test can see the
-       change. A proof needs that read order as an assumption, which the
-       equivalence check of the unit alone does not have.
+   * - M31
+     - link receiver
+     - control
+     - ``&&`` to ``||``
+     - ``link_receiver_double_claim``
+     - killed
+   * - M32
+     - dispatch matcher
+     - control
+     - ``==`` to ``!=``
+     - ``matcher_cmsd_example``
+     - killed
 
-Tests written for mutants
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Three rows are not killed by a test:
 
-Seven rows got a directed test of their own in ``dv/mutants``, listed in the
-test table with the groups ``ci`` and ``mutants``. M19 passed the first 9 and
-M21 the first 6 top-level tests that the search tried, and the search was
-stopped before the fault tests. M24 passed the first 6 top-level tests and
-then ``top_uniform_crrd_og``, ``top_hotspot``, ``fault_og_emptied``,
+* M25 is proved equivalent by ``M25.eqy``. ``head_slot`` is read only while
+  a cell waits, and the reset that sets it also empties ``waiting``, so its
+  reset value is never used.
+* M26 is proved equivalent by ``M26.eqy``. ``read_error`` is used only
+  together with ``read_hit``, whose reset value is 0, and both reload every
+  cycle after reset.
+* M30 is waived. The mutant sets the reset value of ``cell_bad``, which is
+  read only on a beat that is not the first of its cell. The egress port
+  asks for a cell only at its beat-0 cycle (asserted by the egress port
+  checker) and the buffer returns every cell from its first beat, so the
+  first beat after reset always reloads ``cell_bad``. No test can see the
+  change. A proof needs that read order as an assumption, which the
+  equivalence check of the unit alone does not have.
+
+Unit tests written for mutants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Seven rows got a directed test of their own. The testbenches are ordinary
+unit tests of the product and are placed with the unit that they test:
+``tb_admission`` and ``tb_grant_check`` in ``dv/unit/voq_manager``,
+``tb_link_receiver`` in ``dv/unit/link_receiver`` and ``tb_event_merge`` in
+``dv/unit/event_merge``. Their rows in the test table carry the group
+``ci`` and one of ``voq``, ``link`` and ``events``. M19 passed the first 9
+and M21 the first 6 top-level tests that the search tried, and the search
+was stopped before the fault tests. M24 passed the first 6 top-level tests
+and then ``top_uniform_crrd_og``, ``top_hotspot``, ``fault_og_emptied``,
 ``fault_r5_sideband`` and ``fault_c2_unexpected``, because none of them
-gives a cell a beat-0 source that made no claim. M09, M15, M20 and M28 change what no
-existing test checks (the order of merged events, the detail of a grant
-error, an event after reset and the detail of a double claim), so no search
-was run for them. Expected values come from the unit descriptions and the
-register description.
+gives a cell a beat-0 source that made no claim. M09, M15, M20 and M28
+change what no existing test checks (the order of merged events, the detail
+of a grant error, an event after reset and the detail of a double claim), so
+no search was run for them. Expected values come from the unit descriptions
+and the register description.
 
 .. list-table::
    :header-rows: 1
@@ -2186,7 +2262,7 @@ register description.
    * - test
      - testbench and build
      - checks
-   * - ``mutant_grant_check_crrd``, ``mutant_grant_check_crrd_og``
+   * - ``voq_grant_check_crrd``, ``voq_grant_check_crrd_og``
      - ``tb_grant_check``, the phase-2 block of the VOQ manager alone, 8
        links, CRRD and CRRD-OG
      - 40 slots of random grants, some with bad parity, some without a
@@ -2194,14 +2270,14 @@ register description.
        grant error and its detail (reason in bits 7:6, the grant message in
        bits 5:0) follow the grant table of the VOQ manager description.
        Every reason must occur.
-   * - ``mutant_double_claim``
+   * - ``link_receiver_double_claim``
      - ``tb_link_receiver``, one link receiver, 4 IMs, link 1
      - 60 slots of notices with random claim masks and no cells. Every slot
        in which two or more IMs claim the link gives exactly one
        ``EvNoticeParity`` with the claim mask in bits 7:0, bit 8 set, the
        slot of the notices and the receiver's location, and no other slot
        gives one.
-   * - ``mutant_wrong_source``
+   * - ``link_receiver_wrong_source``
      - ``tb_link_receiver``, as above
      - 30 slots in which one or two IMs claim the link and a cell arrives
        whose sideband source is an IM that made no claim. Each cell is
@@ -2209,22 +2285,22 @@ register description.
        queue, and marked bad from its first beat. Every other claim gives
        one ``lost`` pulse, and a slot with two claims gives one
        ``EvNoticeParity`` as above.
-   * - ``mutant_event_merge_4``, ``mutant_event_merge_3``
+   * - ``event_merge_4``, ``event_merge_3``
      - ``tb_event_merge``, the event merge with 4 and 3 sources
      - Every source offers an event in every cycle for 64 cycles. The merged
        events must come from the sources in turn, each one after the last
        served.
-   * - ``mutant_voq_limit``
+   * - ``admission_voq_limit``
      - ``tb_admission``, the fabric at ``N = M = K = 3``, CRRD
      - ``VOQ_LIMIT`` is 3 and the scheduler is stopped. Five cells from one
        port to one destination give 3 admitted and 2 limit drops in the
        port's counters. After the scheduler is started the 3 cells are
        delivered, and a further cell is admitted and delivered.
-   * - ``mutant_quiet_reset``
+   * - ``admission_quiet_reset``
      - ``tb_admission``, as above
      - After the first reset and after a second one, the error log holds no
        entry and ``IRQ_STATUS`` is 0.
-   * - ``mutant_clean_log_crrd_og``
+   * - ``admission_clean_log_crrd_og``
      - ``tb_admission``, as above, CRRD-OG
      - For 60 slots the ports of IM 0 and IM 1 send cells only to OM 0, so
        requests lose at the CMs and the free outputs give open grants that
@@ -2234,12 +2310,15 @@ register description.
 Run
 ~~~
 
-``make mutants JOBS=3`` ran all 28 rows on 8 cores shared with other jobs
-and passed: 25 killed, 2 proved equivalent and 1 waived, with every named
-test passing on the unmutated copy first. It took 6 minutes 32 seconds for
-14 baseline runs, 25 simulations and 2 proofs. The proofs took 1 minute 34
-seconds (M25, 397 partitions) and 2 minutes 33 seconds (M26, 1,358
-partitions), each proving its partitions one at a time. An earlier run of
-the same table under a heavier load took 17 minutes 23 seconds, with 8 and
-9 minutes for the two proofs. The time with ``JOBS`` at the core count has
-not been measured.
+``make mutants JOBS=2`` ran all 30 rows on 8 cores shared with other jobs
+(load average about 60) and passed: 27 killed, 2 proved equivalent and 1
+waived, with every named test passing on the unmutated copy. It took 5
+minutes 40 seconds for 14 baseline runs, 27 simulations and 2 proofs. The
+longest jobs were the proofs (92 seconds for M26 in 451 partitions and 164
+seconds for M25 in 422 partitions) and the baseline run of
+``top_uniform_crrd_og`` (108 seconds). No mutant run took longer than 38
+seconds. Before the shared pool, the stop at the first failure and the
+faster tests, the same 30 rows took 13 minutes 28 seconds under a load
+average of about 48, and the two mutants of ``top_uniform_crrd_og`` alone
+ran for 147 and 287 seconds. The time with ``JOBS`` at the core count, as
+``make ci`` runs it, has not been measured.
