@@ -1738,6 +1738,201 @@ module tb_faults
     end
   endtask
 
+  // a stalled egress port reads two cells into its FIFO and output register
+  localparam int EgressReadAhead = 2;
+
+  // ingress port of every cell that starts on one egress port
+  int order_port = -1;
+  int order_sources[$];
+  int order_beats = 0;
+
+  always @(negedge clk) begin
+    if (order_port >= 0 && !internal_reset && fabric.m_axis_tvalid[order_port] &&
+        fabric.m_axis_tready[order_port]) begin
+      if (order_beats % CellBeats == 0) begin
+        order_sources.push_back(int'(fabric.m_axis_tdata[order_port][8*SourceByte+:32]));
+      end
+      order_beats++;
+    end
+  end
+
+  task automatic voq_counter(int im, int kind, int voq, output int value);
+    logic [31:0] data;
+    ind_read((AKM_SPACE_VOQ << AKM_IND_SPACE_SHIFT) | (im << AKM_IND_MODULE_SHIFT) |
+                 (kind << AKM_IND_KIND_SHIFT) | voq, data);
+    value = int'(data);
+  endtask
+
+  // a bad-CRC cell from every idle ingress port in every slot
+  int busy_cells = 0;
+
+  task automatic busy_lanes(int slots);
+    for (int s = 0; s < slots; s++) begin
+      for (int p = 0; p < P; p++) begin
+        if (fabric.source_control[p].pending.size() == 0) begin
+          send(p, int'($urandom_range(P - 1)), FaultCrc);
+          busy_cells++;
+        end
+      end
+      wait_slots(1);
+    end
+  endtask
+
+  // cells sent from IM i to the port under test, none above the pair's 8 credits
+  function automatic int resync_cells(int im);
+    return im == 0 ? 6 : 1 + (im * 2) % 5;
+  endfunction
+
+  // two credit messages with bad parity, a slot apart, while the log is full and the ingress
+  // discards of every port keep the event lanes busy, so that their events are lost and only the
+  // request bits can start and restart the resync
+  task automatic test_resync_lost_event();
+    log_entry_t held[$];
+    log_entry_t after[$];
+    int port;
+    int voq;
+    int count;
+    int overflow_before;
+    int lost_before;
+    int parity_before;
+    int overflow;
+    int lost;
+    int parity;
+    int resyncs_before;
+    int value;
+    int started;
+    int bad_credits;
+    int fault_slots[$];
+    require_full_log = 0;
+    set_sinks(ReadyAlways, 100);
+    if (N < 3) tb_fail("resync_lost_event needs at least 3 ports per module");
+    port = N + N - 2;
+    voq = (port % N) * K + port / N;
+    order_port = port;
+
+    // fill the error log with ingress discards and keep it full
+    for (int round = 0; round < 16; round++) begin
+      for (int p = 0; p < P; p++) send(p, int'($urandom_range(P - 1)), FaultCrc);
+      wait_slots(4);
+      log_state(count, overflow_before);
+      if (count == AKM_LOG_ENTRIES) break;
+    end
+    expect_value("log entries before the bad credits", count, AKM_LOG_ENTRIES);
+    read_entries(count, held);
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, lost_before);
+    fault_counter(AKM_FAULT_CREDIT_PARITY, parity_before);
+    resyncs_before = resyncs.size();
+
+    // the first two cells at the stalled port are IM 0's, read into its egress FIFO a slot
+    // apart, and both their credit messages are corrupted
+    fabric.sink_control[port].mode = ReadyStalled;
+    fabric.dut.u_fault_bfm.corrupt_credits(P'(1) << port, EgressReadAhead);
+    fork
+      busy_lanes(30);
+    join_none
+    wait_slots(2);
+    for (int c = 0; c < resync_cells(0); c++) send(c % 2, port);
+    wait_slots(4);
+    for (int i = 1; i < K; i++) begin
+      for (int c = 0; c < resync_cells(i); c++) send(i * N + c % 2, port);
+    end
+    started = int'(slot_number);
+    while (fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultCredit) < EgressReadAhead &&
+           int'(slot_number) - started < 60) begin
+      wait_slots(1);
+    end
+    wait fork;
+    wait_slots(40);
+
+    // one resync per bad message, broadcast in its slot or the next
+    foreach (fabric.dut.u_fault_bfm.records[e]) begin
+      if (fabric.dut.u_fault_bfm.records[e].kind == fabric.dut.u_fault_bfm.FaultCredit) begin
+        fault_slots.push_back(fabric.dut.u_fault_bfm.records[e].slot);
+        expect_value("source IM of a bad credit", fabric.dut.u_fault_bfm.records[e].tag, 0);
+      end
+    end
+    expect_value("bad credit messages injected", fault_slots.size(), EgressReadAhead);
+    expect_value("resync broadcasts after the bad credits", resyncs.size() - resyncs_before,
+                 fault_slots.size());
+    for (int e = 0; e < fault_slots.size() && resyncs_before + e < resyncs.size(); e++) begin
+      resync_t item;
+      item = resyncs[resyncs_before+e];
+      $display("tb: bad credit in slot %0d, resync of scope %0d index %0d broadcast in slot %0d",
+               fault_slots[e], item.scope, item.index, item.slot);
+      if (item.scope != AKM_RESYNC_SCOPE_PORT || item.index != port) begin
+        tb_fail($sformatf("resync %0d of scope %0d index %0d, expected port %0d", e, item.scope,
+                          item.index, port));
+      end
+      if (item.slot < fault_slots[e] || item.slot > fault_slots[e] + 1) begin
+        tb_fail($sformatf("resync broadcast in slot %0d for a bad credit in slot %0d", item.slot,
+                          fault_slots[e]));
+      end
+    end
+
+    // every event raised since the log filled is lost and counted
+    log_state(count, overflow);
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, lost);
+    fault_counter(AKM_FAULT_CREDIT_PARITY, parity);
+    expect_value("log entries while the log is full", count, AKM_LOG_ENTRIES);
+    $display("tb: %0d events lost on the way and %0d at the full log, %0d of %0d bad credit events reached the fault manager",
+             lost - lost_before, overflow - overflow_before, parity - parity_before,
+             fault_slots.size());
+    bad_credits = fault_slots.size();
+    expect_at_least("events lost since the log filled", lost - lost_before + overflow -
+                    overflow_before, busy_cells + bad_credits);
+    if (lost - lost_before + overflow - overflow_before > busy_cells + 2 * bad_credits) begin
+      tb_fail("more events lost than the discards, the bad credits and the resyncs raised");
+    end
+    read_entries(count, after);
+    foreach (after[e]) begin
+      if (after[e].slot != held[e].slot || after[e].code != held[e].code ||
+          after[e].location != held[e].location || after[e].detail != held[e].detail) begin
+        tb_fail($sformatf("log entry %0d changed while the log was full", e));
+        break;
+      end
+    end
+
+    // every pair holds 8 credits less its cells in the OM, which the stalled port keeps
+    for (int i = 0; i < K; i++) begin
+      voq_counter(i, AKM_VOQ_CREDITS, voq, value);
+      expect_value($sformatf("IM %0d credits for port %0d after the resync", i, port), value,
+                   OmCellsPerPair - resync_cells(i) + (i == 0 ? EgressReadAhead : 0));
+      voq_counter(i, AKM_VOQ_OCCUPANCY, voq, value);
+      expect_value($sformatf("IM %0d cells waiting for port %0d", i, port), value, 0);
+    end
+
+    // the port runs again, its first two cells from IM 0, and carries more than its credits
+    fabric.sink_control[port].mode = ReadyAlways;
+    for (int i = 0; i < K; i++) begin
+      for (int c = 0; c < 2 * OmCellsPerPair; c++) send(i * N + c % N, port);
+    end
+    finish(100000);
+    if (order_sources.size() < EgressReadAhead) begin
+      tb_fail("the port sent fewer than two cells after its release");
+    end else begin
+      for (int c = 0; c < EgressReadAhead; c++) begin
+        expect_value($sformatf("IM of cell %0d on the released port", c), order_sources[c] / N, 0);
+      end
+    end
+    expect_value("cells delivered to the port", delivered_to(port),
+                 resync_total() + K * 2 * OmCellsPerPair);
+    expect_value("resync broadcasts in the test", resyncs.size() - resyncs_before, bad_credits);
+    check_frozen();
+    for (int i = 0; i < K; i++) begin
+      voq_counter(i, AKM_VOQ_CREDITS, voq, value);
+      expect_value($sformatf("IM %0d credits for port %0d after the drain", i, port), value,
+                   OmCellsPerPair);
+    end
+    collect_log();
+  endtask
+
+  function automatic int resync_total();
+    int total;
+    total = 0;
+    for (int i = 0; i < K; i++) total += resync_cells(i);
+    return total;
+  endfunction
+
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
     cell_t        data;
@@ -1784,6 +1979,7 @@ module tb_faults
       "c1_bad_grants":   test_c1_bad_grants();
       "c2_unexpected":   test_c2_unexpected();
       "sram_sbe":        test_sram_sbe();
+      "resync_lost_event": test_resync_lost_event();
       default:           tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
