@@ -1933,6 +1933,213 @@ module tb_faults
     return total;
   endfunction
 
+  // cells a stalled port holds in the OM, and cells left waiting for credits in the IM
+  localparam int HeldCells = 6;
+  localparam int WaitingCells = 4;
+
+  // stored bits of an OM buffer bank, flipped in every row through the macro models
+  localparam int OmLaneRows = K * N * OmCellsPerPair / 2;
+  localparam int MacroPairRows = 256;
+  localparam int OmMacroPairs = (OmLaneRows + MacroPairRows - 1) / MacroPairRows;
+
+  int   om_flip_module = -1;
+  int   om_flip_bank = 0;
+  int   om_flip_column = 0;
+  event om_flip_request;
+
+  for (genvar j = 0; j < K; j++) begin : g_om_flip
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      for (genvar pair = 0; pair < OmMacroPairs; pair++) begin : g_pair
+        localparam int PairRows = OmLaneRows - pair * MacroPairRows < MacroPairRows ?
+            OmLaneRows - pair * MacroPairRows : MacroPairRows;
+
+        always @(om_flip_request) begin
+          if (om_flip_module == j && om_flip_bank == b) begin
+            for (int row = 0; row < PairRows; row++) begin
+              fabric.dut.g_om[j].u_output_module.u_cell_buffer.gen_bank[b].u_ram.gen_pair[pair]
+                  .gen_wide[0].gen_macro.u_macro.flip_bit(row, om_flip_column);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // word bit of data bit d of a beat, as the buffer stores it in four (72,64) code words
+  function automatic int word_bit(int data_bit);
+    return data_bit / 64 * 72 + data_bit % 64;
+  endfunction
+
+  // both banks of one beat, so that every stored cell is hit whatever its lane
+  task automatic flip_om_beat(int om, int beat, int data_bit);
+    for (int lane = 0; lane < 2; lane++) begin
+      om_flip_module = om;
+      om_flip_bank = 2 * beat + lane;
+      om_flip_column = word_bit(data_bit);
+      ->om_flip_request;
+      @(posedge clk);
+    end
+    om_flip_module = -1;
+  endtask
+
+  task automatic flip_im_beat(int im, int beat, int data_bit);
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int row = 0; row < ImCellCapacity / 2; row++) begin
+        fabric.dut.u_fault_bfm.flip_im_bit(im, 2 * beat + lane, row, word_bit(data_bit));
+      end
+    end
+  endtask
+
+  task automatic buffer_counter(int space, int index, int item, output int value);
+    logic [31:0] data;
+    ind_read((space << AKM_IND_SPACE_SHIFT) | (index << AKM_IND_MODULE_SHIFT) | item, data);
+    value = int'(data);
+  endtask
+
+  task automatic egress_counter(int port, int item, output int value);
+    logic [31:0] data;
+    ind_read((AKM_SPACE_EGRESS << AKM_IND_SPACE_SHIFT) | (port << AKM_IND_PORT_SHIFT) | item, data);
+    value = int'(data);
+  endtask
+
+  // traffic that leaves one IM and one OM alone
+  bit secded_background = 0;
+
+  task automatic background(int quiet_im, int quiet_om, int load);
+    while (secded_background) begin
+      for (int p = 0; p < P; p++) begin
+        if (p / N != quiet_im && int'($urandom_range(999)) < load) begin
+          int dest;
+          do dest = int'($urandom_range(P - 1)); while (dest / N == quiet_om);
+          send(p, dest);
+        end
+      end
+      wait_slots(1);
+    end
+  endtask
+
+  // the tags of cells of one round still held by the scoreboard
+  function automatic int undelivered(ref int tags[$]);
+    int count;
+    count = 0;
+    foreach (tags[e]) if (scoreboard.records.exists(tags[e])) count++;
+    return count;
+  endfunction
+
+  // SECDED errors in the OM buffer under the cells of a stalled port, and in the IM buffer under
+  // the cells that wait for its credits, while other ports carry traffic
+  task automatic test_secded();
+    int quiet_im;
+    int om;
+    int port;
+    int tags[$];
+    int value;
+    int om_sbe;
+    int om_dbe;
+    int im_dbe;
+    int discarded;
+    int with_tuser;
+    int masking;
+    int poisoned;
+    require_full_log = 1;
+    quiet_im = K / 2;
+    om = 1;
+    port = om * N + 1;
+    set_sinks(ReadyRandom, 90);
+    secded_background = 1;
+    fork
+      background(quiet_im, om, 400);
+    join_none
+    wait_slots(20);
+
+    // rounds 0 to 2 hold 6 cells in OM 1: one stored bit of beat 2 flipped, two bits of beat 0,
+    // and two bits of beat 3; the two cells the stalled port has read ahead are not hit
+    for (int round = 0; round < 3; round++) begin
+      int beat;
+      int second_bit;
+      beat = round == 1 ? 0 : (round == 0 ? 2 : 3);
+      tags.delete();
+      fabric.sink_control[port].mode = ReadyStalled;
+      for (int c = 0; c < HeldCells; c++) begin
+        akm_cell item;
+        int source;
+        source = (quiet_im + 1 + c % (K - 1)) % K * N + c % N;
+        item = scoreboard.make_cell(source, om, port % N);
+        scoreboard.queued(item);
+        fabric.source_control[source].pending.push_back(item);
+        tags.push_back(item.tag);
+      end
+      wait_slots(30);
+      flip_om_beat(om, beat, 9);
+      if (round > 0) flip_om_beat(om, beat, 40);
+      if (round == 2) foreach (tags[e]) lost_tags[tags[e]] = 1;
+      fabric.sink_control[port].mode = ReadyAlways;
+      wait_slots(30);
+      $display("tb: round %0d, beat %0d, %0d of %0d cells not delivered", round, beat,
+               undelivered(tags), HeldCells);
+      expect_value($sformatf("round %0d cells discarded", round), undelivered(tags),
+                   round == 1 ? HeldCells - EgressReadAhead : 0);
+      foreach (tags[e]) forget(tags[e]);
+    end
+    buffer_counter(AKM_SPACE_OM_BUFFER, om, AKM_BUFFER_SBE, om_sbe);
+    buffer_counter(AKM_SPACE_OM_BUFFER, om, AKM_BUFFER_DBE, om_dbe);
+    expect_value("single-bit errors corrected in OM 1", om_sbe, HeldCells - EgressReadAhead);
+    expect_value("cells with an uncorrectable word in OM 1", om_dbe,
+                 2 * (HeldCells - EgressReadAhead));
+    egress_counter(port, AKM_EGRESS_BAD_DISCARDED, discarded);
+    egress_counter(port, AKM_EGRESS_SENT_TUSER, with_tuser);
+    expect_value("bad cells discarded at the port", discarded, HeldCells - EgressReadAhead);
+    expect_value("cells sent with tuser at the port", with_tuser, HeldCells - EgressReadAhead);
+    expect_value("cells with tuser seen at the port", bad_arrivals, HeldCells - EgressReadAhead);
+
+    // round 3: the IM that sends nothing else fills the credits of the stalled port, and the
+    // cells that wait for credits in its buffer get two bits of beat 0 flipped
+    tags.delete();
+    fabric.sink_control[port].mode = ReadyStalled;
+    for (int c = 0; c < OmCellsPerPair + EgressReadAhead + WaitingCells; c++) begin
+      akm_cell item;
+      item = scoreboard.make_cell(quiet_im * N + c % N, om, port % N);
+      scoreboard.queued(item);
+      fabric.source_control[quiet_im*N+c%N].pending.push_back(item);
+      tags.push_back(item.tag);
+    end
+    wait_slots(40);
+    voq_counter(quiet_im, AKM_VOQ_OCCUPANCY, (port % N) * K + om, value);
+    expect_value("cells waiting for credits in the IM", value, WaitingCells);
+    flip_im_beat(quiet_im, 0, 17);
+    flip_im_beat(quiet_im, 0, 18);
+    fabric.sink_control[port].mode = ReadyAlways;
+    wait_slots(40);
+    expect_value("round 3 cells discarded", undelivered(tags), WaitingCells);
+    foreach (tags[e]) forget(tags[e]);
+    buffer_counter(AKM_SPACE_IM_BUFFER, quiet_im, AKM_BUFFER_DBE, im_dbe);
+    expect_value($sformatf("cells with an uncorrectable word in IM %0d", quiet_im), im_dbe,
+                 WaitingCells);
+    egress_counter(port, AKM_EGRESS_BAD_DISCARDED, discarded);
+    expect_value("bad cells discarded at the port", discarded,
+                 HeldCells - EgressReadAhead + WaitingCells);
+
+    secded_background = 0;
+    wait fork;
+    drain(100000);
+    scoreboard.final_check();
+    for (int r = 0; r < M; r++) begin
+      mask_count(r, masking);
+      expect_value($sformatf("masking count of CM %0d", r), masking, 0);
+    end
+    buffer_counter(AKM_SPACE_OM_BUFFER, om, AKM_BUFFER_SBE, value);
+    expect_value("single-bit errors corrected in OM 1 at the end", value, om_sbe);
+    collect_log();
+    expect_value("EvBufferSbe entries", logged(AKM_EV_BUFFER_SBE), HeldCells - EgressReadAhead);
+    expect_value("EvBufferDbe entries", logged(AKM_EV_BUFFER_DBE),
+                 2 * (HeldCells - EgressReadAhead) + WaitingCells);
+    poisoned = 0;
+    for (int r = 0; r < M; r++) poisoned += logged(AKM_EV_LINK_POISON, r * 8 + om);
+    expect_value("EvLinkPoison entries at the links into OM 1", poisoned, WaitingCells);
+    expect_value("EvEgressBadCell entries", logged(AKM_EV_EGRESS_BAD_CELL, port),
+                 2 * (HeldCells - EgressReadAhead) + WaitingCells);
+  endtask
+
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
     cell_t        data;
@@ -1980,6 +2187,7 @@ module tb_faults
       "c2_unexpected":   test_c2_unexpected();
       "sram_sbe":        test_sram_sbe();
       "resync_lost_event": test_resync_lost_event();
+      "secded":          test_secded();
       default:           tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
