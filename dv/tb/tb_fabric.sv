@@ -879,6 +879,45 @@ module tb_fabric
     finish_traffic(40000);
   endtask
 
+  // each iteration count under heavy load, changed in mid-traffic, every slot checked by the
+  // transaction model
+  task automatic test_iterations(int slots);
+    int     counts[$];
+    int     matched_before;
+    longint delivered_before;
+    logic   [31:0] value;
+    counts = '{1, 2, 3, 4, 3, 1, 2};
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyAlways, 100);
+    traffic_load = 900;
+    traffic_on = 1;
+    foreach (counts[step]) begin
+      // a write that ends mid-slot, so the testbench image and the fabric change at one boundary
+      wait_slot_cycle(1);
+      reg_write(AKM_CTRL, (ctrl_value & ~AKM_CTRL_ITERATIONS_MASK) |
+                32'((counts[step] - 1) << AKM_CTRL_ITERATIONS_SHIFT));
+      fabric.u_apb.read(16'(AKM_CTRL), value);
+      if (int'((value & AKM_CTRL_ITERATIONS_MASK) >> AKM_CTRL_ITERATIONS_SHIFT) + 1 !=
+          counts[step]) begin
+        tb_fail($sformatf("CTRL 0x%08h after writing %0d iterations", value, counts[step]));
+      end
+      wait_cycles(2 * SlotCycles);
+      matched_before = fabric.schedule_matched_cells;
+      delivered_before = scoreboard.delivered;
+      wait_cycles(slots * SlotCycles);
+      $display("tb: %0d iterations: %0d dispatches matched by the model, %0d cells delivered in %0d slots",
+               counts[step], fabric.schedule_matched_cells - matched_before,
+               scoreboard.delivered - delivered_before, slots);
+      if (fabric.schedule_matched_cells - matched_before < slots * P / 2) begin
+        tb_fail($sformatf("%0d iterations: only %0d dispatches compared in %0d slots",
+                          counts[step], fabric.schedule_matched_cells - matched_before, slots));
+      end
+    end
+    traffic_on = 0;
+    report_traffic("iterations");
+    finish_traffic(400000);
+  endtask
+
   // crc routine against the generated reference cells
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
@@ -936,6 +975,7 @@ module tb_fabric
       "reset":      test_reset(slots ? slots : 300);
       "throughput": test_throughput(ThroughputWarmupSlots, ThroughputSlots, 1);
       "speed":      test_throughput(slots ? slots / 4 : 50, slots ? slots : 200, 0);
+      "iterations": test_iterations(slots ? slots : 150);
       default:      tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
