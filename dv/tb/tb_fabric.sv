@@ -18,6 +18,7 @@ module tb_fabric
   localparam int ThroughputLoad = 950;
   localparam int ThroughputTarget = 940;
   localparam int CrcVectors = 16;
+  localparam int EgressReadAhead = 2;
 
   // control register as written, and as the units see it from the next slot boundary on
   logic [31:0] ctrl_value;
@@ -918,6 +919,70 @@ module tb_fabric
     finish_traffic(400000);
   endtask
 
+  // cycles in which an ingress port of IM 0 offers a beat that is not taken
+  bit     ingress_watch = 0;
+  longint ingress_stall_cycles = 0;
+
+  always @(negedge clk) begin
+    if (ingress_watch && !internal_reset) begin
+      for (int h = 0; h < N; h++) begin
+        if (fabric.s_axis_tvalid[h] && !fabric.s_axis_tready[h]) ingress_stall_cycles++;
+      end
+    end
+  end
+
+  // IM 0 offered half again its buffer, gap-free, while every egress port is stalled. A VOQ is
+  // blocked once it holds as many cells as the fuller lane has free rows, so a lane never runs
+  // out of rows, every cell is admitted or dropped at once, and tready stays high.
+  task automatic test_ingress_full();
+    logic   [31:0] value;
+    int            held;
+    int            offered;
+    int            bound;
+    int            dropped;
+    longint        start;
+    scoreboard.allow_limit_drops = 1;
+    reg_write(AKM_VOQ_LIMIT, AKM_VOQ_LIMIT_MASK);
+    set_sinks(ReadyStalled, 0);
+    ingress_watch = 1;
+    offered = ImCellCapacity * 3 / 2;
+    for (int c = 0; c < offered / N; c++) begin
+      for (int h = 0; h < N; h++) send_to(h, (c * N + h) % P);
+    end
+    start = cycle;
+    while (!sources_idle() && cycle - start < 200000) wait_cycles(SlotCycles);
+    wait_cycles(20 * SlotCycles);
+    ingress_watch = 0;
+
+    held = 0;
+    for (int v = 0; v < P; v++) begin
+      ind_read(voq_address(0, AKM_VOQ_OCCUPANCY, v), value);
+      held += int'(value);
+    end
+    dropped = 0;
+    for (int h = 0; h < N; h++) dropped += int'(scoreboard.ingress_count[h][DropLimit]);
+    bound = ImCellCapacity * P / (P + 2);
+    $display(
+        "tb: IM 0 holds %0d of %0d cells offered (headroom rule bound %0d), %0d dropped at the limit, %0d cycles with an ingress beat not taken",
+        held, offered, bound, dropped, ingress_stall_cycles);
+    if (held < bound * 97 / 100 || held > ImCellCapacity) begin
+      tb_fail($sformatf("IM 0 holds %0d cells, bound %0d", held, bound));
+    end
+    expect_cells("cells offered, less those held and those past IM 0", offered - held,
+                 dropped + P * (OmCellsPerPair + EgressReadAhead));
+    if (ingress_stall_cycles != 0) begin
+      tb_fail($sformatf("%0d cycles with an ingress beat of IM 0 not taken", ingress_stall_cycles));
+    end
+
+    set_sinks(ReadyAlways, 100);
+    finish_traffic(400000);
+  endtask
+
+  task automatic expect_cells(string what, int seen, int expected);
+    $display("tb: %s %0d, expected %0d", what, seen, expected);
+    if (seen != expected) tb_fail($sformatf("%s %0d, expected %0d", what, seen, expected));
+  endtask
+
   // crc routine against the generated reference cells
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
@@ -976,6 +1041,7 @@ module tb_fabric
       "throughput": test_throughput(ThroughputWarmupSlots, ThroughputSlots, 1);
       "speed":      test_throughput(slots ? slots / 4 : 50, slots ? slots : 200, 0);
       "iterations": test_iterations(slots ? slots : 150);
+      "ingress_full": test_ingress_full();
       default:      tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
