@@ -98,9 +98,12 @@ Not built or not run
   full IM lane is reached only in the cell buffer unit tests.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
   The layout build uses 512 cells per IM.
-* No test makes an event get lost on its way and then checks that the credit
-  resynchronization it asks for still happens. The request bits are checked
-  by latency assertions only.
+* ``fault_resync_lost_event`` loses its two bad credit events at a full
+  error log, after they reach the fault manager. Every ingress port
+  discarding a cell in every slot made the merges drop 223 other events, but
+  neither credit event. That the resynchronization does not depend on its
+  event is therefore tested at the log only, and before it by the latency
+  assertions of the request bits.
 
 Weaknesses
 ----------

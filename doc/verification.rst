@@ -682,9 +682,35 @@ Tests
      - As ``throughput`` with ``+slots`` measured slots, for timing the
        simulator.
      - All checks hold. The figure is printed and not compared.
+   * - ``iterations``
+     - 90% Bernoulli load with uniform destinations and ``tready`` high.
+       ``CTRL.ITERATIONS`` is stepped through 1, 2, 3, 4, 3, 1 and 2 for 150
+       slots each. Each write starts in slot cycle 1, so that it ends before
+       the slot boundary.
+     - Every dispatch matches the transaction model, which takes the count
+       from the testbench's own copy of ``CTRL`` at the next slot boundary.
+       Each step compares dispatches for at least half of the slot capacity,
+       ``CTRL`` reads back each count, and all checks hold, VOQ limit drops
+       allowed.
+   * - ``ingress_full``
+     - ``VOQ_LIMIT`` at 1023 and every egress port stalled. IM 0 is offered
+       1.5 times its capacity, gap-free and round robin over the egress
+       ports, which are then released.
+     - IM 0 holds between 97% of ``Capacity * P / (P + 2)`` and its
+       capacity. The cells offered less those held equal the VOQ limit drops
+       plus 10 cells per egress port (8 in the OM and 2 read by the stalled
+       port). No ingress beat of IM 0 waits for ``tready``, and all checks
+       hold.
 
 The random initial state is tested by running ``uniform`` with
 ``--two-state=random:7 --two-state-module akm_fabric``.
+
+With seed 1, ``iterations`` compared 15,419 dispatches in each build
+without a mismatch, and ``ingress_full`` left IM 0 with 1,824 cells against
+the bound of 1,820, dropped 1,088 cells at the limit and refused no ingress
+beat. Given a fixed count of 4 iterations instead of the testbench's copy of
+``CTRL``, the transaction model reported mismatches from the first slot run
+with one iteration.
 
 Results
 ~~~~~~~
@@ -1304,6 +1330,64 @@ below. The OM rows and the rows of the other testbenches are not in them.
      - 351 of 368 (95.4%)
      - 376 of 394 (95.4%)
 
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points and the ``ci`` rows of ``dv/tests.txt`` that
+drive them are listed below. The rows were matched to the cover points from
+their stimulus. Where a count is given, it was read from the summary of the
+schedule checker in a run of that row with its own seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - rows that drive it
+   * - scheme
+     - Every top-level and fault row runs one build, and ``top_uniform_crrd``,
+       ``top_uniform_cmsd`` and ``top_uniform_crrd_og`` run all three.
+   * - iterations, 1 to 4
+     - ``top_iterations_crrd``, ``top_iterations_cmsd`` and
+       ``top_iterations_crrd_og``, each count under 90% load. Every other
+       top-level row runs 4. The worked examples run 1, 2 and 4 at
+       ``N = M = K = 3``, and ``matcher_*_random`` draw 1 to 4 per slot.
+   * - VOQ eligible counts
+     - ``top_uniform_*``, ``top_hotspot``, ``top_iterations_*`` and, up to
+       64 VOQs per IM, ``top_throughput_*``.
+   * - open grants taken and unused
+     - ``top_uniform_crrd_og`` (2,300 open grants, 1,242 taken) and
+       ``top_iterations_crrd_og`` (4,048 and 3,620). ``fault_og_emptied``
+       checks open grants that meet a group emptied in the same slot.
+   * - dropped phase-1 matches
+     - ``top_uniform_crrd_og`` (849) and ``top_iterations_crrd_og`` (749).
+   * - mask and resync states
+     - ``fault_mask_in_flight`` and ``fault_remask_*`` (mask and unmask by
+       software and automatically), ``fault_mask_count_pending`` (several CMs
+       masked at once), ``fault_resync_race`` (port and fabric scope),
+       ``fault_c2_unexpected`` (OM scope), ``fault_resync_parity`` (reply
+       timeout and restart) and ``fault_resync_lost_event`` (a restart before
+       the freeze).
+   * - SECDED events, single and double, IM and OM buffers
+     - ``fault_sram_sbe`` (single, IM), ``fault_secded`` and
+       ``fault_secded_crrd_og`` (single in the OM, double in both), and the
+       ``buffer_*_sbe`` and ``buffer_*_dbe`` unit rows.
+   * - egress not ready
+     - ``top_stall`` and ``top_stall_8`` (one port stalled for 600 and 400
+       slots, so its OM pairs and then its VOQs fill), every row with
+       ``tready`` high in 90% of cycles, ``top_ingress_full`` (every port
+       stalled) and ``fault_resync_lost_event``.
+   * - ingress backpressure
+     - Only during reset, in ``top_reset`` and the reset rows of
+       ``tb_registers``, where a cell is offered while ``s_axis_tready`` is
+       still low. No row refuses an ingress beat outside reset, and the
+       admission rules leave no way to do it: a VOQ is blocked, and its cells
+       dropped, once it holds as many cells as the fuller lane has free
+       unreserved rows, so a lane never runs out of unreserved rows while
+       fewer than ``Capacity / 2`` VOQs hold cells. ``top_ingress_full``
+       brings every VOQ of IM 0 to that bound at 16 ports and checks that
+       no beat is refused. The cover point therefore needs an exclusion with
+       this reason.
+
 Formal proofs
 -------------
 
@@ -1835,6 +1919,36 @@ Tests
        boundary, the masking count and every link error count of CM 1 are 0
        after the unmask, cells cross CM 1 again, and nothing but the
        corrupted cells is lost.
+   * - ``resync_lost_event``
+     - The error log is filled with ingress discards and is not read.
+       Egress port ``2N-2`` is stalled, IM 0 sends it 6 cells, and 4 slots
+       later IMs 1 to 3 send it 3, 5 and 2. The credit messages of the two
+       IM 0 cells that the stalled port reads ahead get bad parity, while
+       every idle ingress port discards a bad-CRC cell in every slot. The
+       port is then released and every IM sends it 16 more cells.
+     - Each bad message starts one resync of the port, broadcast in the
+       slot of the message or the next, so the second restarts the first.
+       The log keeps its 64 entries, and the events lost before it and at it
+       are at least the discards and the bad messages. Each IM then holds
+       8 credits less its cells in the OM (4, 5, 3 and 6, where IM 0 would
+       hold 2 without the resync) and has no cell waiting. The first two
+       cells out of the released port come from IM 0, every cell arrives,
+       and every credit count is 8 after the drain.
+   * - ``secded``
+     - 40% load from every IM but IM ``K/2`` to every OM but OM 1, with
+       ``tready`` high in 90% of cycles. In three rounds, egress port
+       ``N+1`` is stalled while 6 cells from the other IMs reach it, and one
+       stored bit of beat 2, two bits of beat 0 or two bits of beat 3 are
+       flipped in every row of OM 1 before the port is released. Then IM
+       ``K/2`` sends the stalled port 14 cells, of which 4 wait for credits,
+       and two bits of beat 0 are flipped in every row of that IM.
+     - The two cells read ahead in each round arrive intact. The other 4 are
+       corrected, discarded before leaving or sent with ``tuser``, round by
+       round, and the 4 poisoned cells of the IM are discarded at the port.
+       The SBE and DBE counters of both buffers, the port's discard and
+       ``tuser`` counters and the ``EvBufferSbe``, ``EvBufferDbe``,
+       ``EvLinkPoison`` and ``EvEgressBadCell`` entries count exactly those
+       cells, no masking count moves, and every other cell arrives intact.
 
 The frozen check follows every resync broadcast of slot ``t``, which takes
 effect at ``S = t + 2``. No cell for a covered port is dispatched in data
@@ -1862,6 +1976,12 @@ ignored a credit sent right behind it, so its pair kept 7 credits. The
 credit sum of the fabric checker leaves a pair out from a corrupted credit
 message or a resync broadcast until two cycles after the reply of the port's
 newest epoch, because the sum need not hold during a resynchronization.
+
+In ``resync_lost_event`` with seed 1, 466 events were lost after the log
+filled, 223 of them before the log, and both bad credit events reached the
+fault manager and were lost at the full log (see the known issues). Its
+credit counts after the resync were those listed above. ``secded`` passed
+in the CRRD build with seed 1 and in the CRRD-OG build with seed 2.
 
 Mask target
 ~~~~~~~~~~~
