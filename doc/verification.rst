@@ -1379,14 +1379,19 @@ schedule checker in a run of that row with its own seed.
    * - ingress backpressure
      - Only during reset, in ``top_reset`` and the reset rows of
        ``tb_registers``, where a cell is offered while ``s_axis_tready`` is
-       still low. No row refuses an ingress beat outside reset, and the
-       admission rules leave no way to do it: a VOQ is blocked, and its cells
-       dropped, once it holds as many cells as the fuller lane has free
-       unreserved rows, so a lane never runs out of unreserved rows while
-       fewer than ``Capacity / 2`` VOQs hold cells. ``top_ingress_full``
-       brings every VOQ of IM 0 to that bound at 16 ports and checks that
-       no beat is refused. The cover point therefore needs an exclusion with
-       this reason.
+       still low. No row refuses an ingress beat outside reset. A VOQ is
+       blocked, and its cells dropped, once it holds as many cells as the
+       fuller lane has free unreserved rows, so an ingress port can be
+       refused only once a lane has no unreserved row left. When the VOQs of
+       an IM fill together, as in ``top_ingress_full`` and ``top_fill``, they
+       stop near ``Capacity * Q / (Q + 2)`` for ``Q`` VOQs. When they fill
+       one after another, each takes the free rows of the fuller lane, so
+       the free rows shrink by about a third per VOQ. A probe run at 16
+       ports that filled the 16 VOQs of IM 0 one after another, with every
+       egress port stalled, ended with 2,036 cells held, 6 free rows per
+       lane and no beat refused. At 64 ports the same fill over 64 VOQs
+       should use up a lane and drive this cover point. No row does so, and
+       no such run was made.
 
 Formal proofs
 -------------
