@@ -931,9 +931,9 @@ module tb_fabric
     end
   end
 
-  // IM 0 offered half again its buffer, gap-free, while every egress port is stalled. A VOQ is
-  // blocked once it holds as many cells as the fuller lane has free rows, so a lane never runs
-  // out of rows, every cell is admitted or dropped at once, and tready stays high.
+  // IM 0 offered half again its buffer, gap-free, while every egress port is stalled. Filling
+  // together, the VOQs are blocked near Capacity * P / (P + 2), far from a full lane, so every
+  // cell is admitted or dropped at once and tready stays high.
   task automatic test_ingress_full();
     logic   [31:0] value;
     int            held;
