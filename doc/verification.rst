@@ -701,6 +701,15 @@ Tests
        plus 10 cells per egress port (8 in the OM and 2 read by the stalled
        port). No ingress beat of IM 0 waits for ``tready``, and all checks
        hold.
+   * - ``om_full``
+     - 50% uniform load, ``tready`` high in 90% of cycles, and every egress
+       port of OM 1 stalled for 300 slots, so that the OM holds its whole
+       reservation. The ports are then released one every 40 slots, each
+       ready in half the cycles.
+     - A lane of the OM 1 buffer is seen full in the model of its bound
+       checker, the stalled ports send nothing while stalled, the other
+       ports receive every cell offered to them less 2 per port, and all
+       checks hold, VOQ limit drops allowed.
 
 The random initial state is tested by running ``uniform`` with
 ``--two-state=random:7 --two-state-module akm_fabric``.
@@ -708,7 +717,10 @@ The random initial state is tested by running ``uniform`` with
 With seed 1, ``iterations`` compared 15,419 dispatches in each build
 without a mismatch, and ``ingress_full`` left IM 0 with 1,824 cells against
 the bound of 1,820, dropped 1,088 cells at the limit and refused no ingress
-beat. Given a fixed count of 4 iterations instead of the testbench's copy of
+beat. ``om_full`` found a lane of OM 1 full in about 3,100 to 3,400
+lane-cycles of the stall and 220 to 290 after the first release, in the
+CRRD (seed 3), CMSD (seed 2, not a row) and CRRD-OG (seed 1) builds. Given a
+fixed count of 4 iterations instead of the testbench's copy of
 ``CTRL``, the transaction model reported mismatches from the first slot run
 with one iteration.
 
@@ -1373,7 +1385,8 @@ schedule checker in a run of that row with its own seed.
        ``buffer_*_sbe`` and ``buffer_*_dbe`` unit rows.
    * - egress not ready
      - ``top_stall`` and ``top_stall_8`` (one port stalled for 600 and 400
-       slots, so its OM pairs and then its VOQs fill), every row with
+       slots, so its OM pairs and then its VOQs fill), ``top_om_full_*``
+       (every port of one OM stalled until its buffer is full), every row with
        ``tready`` high in 90% of cycles, ``top_ingress_full`` (every port
        stalled) and ``fault_resync_lost_event``.
    * - ingress backpressure

@@ -983,6 +983,78 @@ module tb_fabric
     if (seen != expected) tb_fail($sformatf("%s %0d, expected %0d", what, seen, expected));
   endtask
 
+  // cycles in which a lane of the OM 1 buffer has no free row, from its checker's own model
+  bit     om_lane_watch = 0;
+  longint om_lane_full_cycles = 0;
+
+  always @(negedge clk) begin
+    if (om_lane_watch && !internal_reset) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (fabric.dut.g_om[1].u_output_module.u_cell_buffer.u_checker.model_free[lane] == 0) begin
+          om_lane_full_cycles++;
+        end
+      end
+    end
+  end
+
+  // every port of OM 1 stalled under uniform load until the OM holds its whole reservation, then
+  // released one at a time, so that links write into a full lane while a port starts reading
+  task automatic test_om_full(int slots);
+    longint running_before;
+    longint running_after;
+    longint running_offered;
+    longint stalled_delivered;
+    int     om;
+    om = 1;
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyRandom, 90);
+    for (int h = 0; h < N; h++) fabric.sink_control[om*N+h].mode = ReadyStalled;
+    om_lane_full_cycles = 0;
+    om_lane_watch = 1;
+    running_before = 0;
+    running_offered = 0;
+    foreach (fabric.sink_control[p]) begin
+      if (p / N != om) begin
+        running_before += fabric.sink_control[p].cells;
+        running_offered -= offered[p];
+      end
+    end
+    traffic_load = 500;
+    traffic_on = 1;
+    wait_cycles(slots * SlotCycles);
+    stalled_delivered = 0;
+    for (int h = 0; h < N; h++) stalled_delivered += fabric.sink_control[om*N+h].cells;
+    if (stalled_delivered != 0) tb_fail($sformatf("stalled ports delivered %0d cells", stalled_delivered));
+    $display("tb: %0d lane-cycles of OM %0d full after %0d slots with its ports stalled",
+             om_lane_full_cycles, om, slots);
+
+    // release one port every 40 slots, each taking half the cycles at first
+    for (int h = 0; h < N; h++) begin
+      fabric.sink_control[om*N+h].mode = ReadyRandom;
+      fabric.sink_control[om*N+h].ready_percent = 50;
+      wait_cycles(40 * SlotCycles);
+    end
+    traffic_on = 0;
+    wait_cycles(40 * SlotCycles);
+    running_after = 0;
+    foreach (fabric.sink_control[p]) begin
+      if (p / N != om) begin
+        running_after += fabric.sink_control[p].cells;
+        running_offered += offered[p];
+      end
+    end
+    $display("tb: other ports received %0d of %0d cells offered, %0d lane-cycles of OM %0d full",
+             running_after - running_before, running_offered, om_lane_full_cycles, om);
+    if (running_after - running_before < running_offered - 2 * P) begin
+      tb_fail($sformatf("other ports received %0d of %0d cells", running_after - running_before,
+                        running_offered));
+    end
+    if (om_lane_full_cycles == 0) tb_fail($sformatf("no lane of OM %0d became full", om));
+    om_lane_watch = 0;
+    set_sinks(ReadyAlways, 100);
+    finish_traffic(400000);
+  endtask
+
   // crc routine against the generated reference cells
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
@@ -1042,6 +1114,7 @@ module tb_fabric
       "speed":      test_throughput(slots ? slots / 4 : 50, slots ? slots : 200, 0);
       "iterations": test_iterations(slots ? slots : 150);
       "ingress_full": test_ingress_full();
+      "om_full":    test_om_full(slots ? slots : 300);
       default:      tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
