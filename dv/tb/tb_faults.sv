@@ -2052,8 +2052,8 @@ module tb_faults
     join_none
     wait_slots(20);
 
-    // rounds 0 to 2 hold 6 cells in OM 1: one stored bit of beat 2 flipped, two bits of beat 0,
-    // and two bits of beat 3; the two cells the stalled port has read ahead are not hit
+    // rounds 0 to 2 flip one bit of beat 2, two bits of beat 0 and two bits of beat 3 under the
+    // cells held in OM 1, and miss the two cells that the stalled port has read ahead
     for (int round = 0; round < 3; round++) begin
       int beat;
       int second_bit;
@@ -2092,8 +2092,8 @@ module tb_faults
     expect_value("cells sent with tuser at the port", with_tuser, HeldCells - EgressReadAhead);
     expect_value("cells with tuser seen at the port", bad_arrivals, HeldCells - EgressReadAhead);
 
-    // round 3: the IM that sends nothing else fills the credits of the stalled port, and the
-    // cells that wait for credits in its buffer get two bits of beat 0 flipped
+    // in round 3 the quiet IM uses up the credits of the stalled port, and the cells left
+    // waiting in its buffer get two bits of beat 0 flipped
     tags.delete();
     fabric.sink_control[port].mode = ReadyStalled;
     for (int c = 0; c < OmCellsPerPair + EgressReadAhead + WaitingCells; c++) begin
