@@ -1400,9 +1400,11 @@ schedule checker in a run of that row with its own seed.
        stop near ``Capacity * Q / (Q + 2)`` for ``Q`` VOQs. When they fill
        one after another, each takes the free rows of the fuller lane, so
        the free rows shrink by about a third per VOQ. A probe run at 16
-       ports that filled the 16 VOQs of IM 0 one after another, with every
-       egress port stalled, ended with 2,036 cells held, 6 free rows per
-       lane and no beat refused. At 64 ports the same fill over 64 VOQs
+       ports, with every egress port stalled and the credits of IM 0 used
+       up first, filled the 16 VOQs of IM 0 one after another. It ended
+       with 2,046 cells held, one free row per lane, every VOQ blocked and
+       no beat refused, because a lane can be used up only by a VOQ that is
+       empty when one row is left. At 64 ports the same fill over 64 VOQs
        should use up a lane and drive this cover point. No row does so, and
        no such run was made.
 
