@@ -1957,18 +1957,23 @@ Tests
    * - ``secded``
      - 40% load from every IM but IM ``K/2`` to every OM but OM 1, with
        ``tready`` high in 90% of cycles. In three rounds, egress port
-       ``N+1`` is stalled while 6 cells from the other IMs reach it, and one
-       stored bit of beat 2, two bits of beat 0 or two bits of beat 3 are
-       flipped in every row of OM 1 before the port is released. Then IM
+       ``N+1`` (and ``N+2`` in the first) is stalled while 6 cells from the
+       other IMs reach it, and bits are flipped in every row of OM 1 before
+       the port is released: one code word of beat 2 and two of beat 3, then
+       two bits of beat 0, then two bits of beat 3. The readers of ports
+       ``N+1`` and ``N+2`` take beats 3 and 2 in the same cycle. Then IM
        ``K/2`` sends the stalled port 14 cells, of which 4 wait for credits,
        and two bits of beat 0 are flipped in every row of that IM.
-     - The two cells read ahead in each round arrive intact. The other 4 are
-       corrected, discarded before leaving or sent with ``tuser``, round by
-       round, and the 4 poisoned cells of the IM are discarded at the port.
-       The SBE and DBE counters of both buffers, the port's discard and
-       ``tuser`` counters and the ``EvBufferSbe``, ``EvBufferDbe``,
-       ``EvLinkPoison`` and ``EvEgressBadCell`` entries count exactly those
-       cells, no masking count moves, and every other cell arrives intact.
+     - The two cells read ahead at each port arrive intact. The other cells
+       are corrected, discarded before leaving or sent with ``tuser``, round
+       by round, and the 4 poisoned cells of the IM are discarded at the
+       port. The SBE and DBE counters of both buffers (3 corrected words per
+       cell in the first round), the port's discard and ``tuser`` counters
+       and the ``EvBufferDbe``, ``EvLinkPoison`` and ``EvEgressBadCell``
+       entries count exactly those cells. The ``EvBufferSbe`` entries and
+       the class 6 count add up to the 16 beats corrected, at least one
+       event is lost to two readers correcting in one cycle, no masking
+       count moves, and every other cell arrives intact.
 
 The frozen check follows every resync broadcast of slot ``t``, which takes
 effect at ``S = t + 2``. No cell for a covered port is dispatched in data
@@ -2001,7 +2006,9 @@ In ``resync_lost_event`` with seed 1, 466 events were lost after the log
 filled, 223 of them before the log, and both bad credit events reached the
 fault manager and were lost at the full log (see the known issues). Its
 credit counts after the resync were those listed above. ``secded`` passed
-in the CRRD build with seed 1 and in the CRRD-OG build with seed 2.
+in the CRRD build with seed 1 and in the CRRD-OG build with seed 2, and in
+both 4 of the 16 ``EvBufferSbe`` events of the first round were lost to two
+readers correcting in one cycle.
 
 Mask target
 ~~~~~~~~~~~

@@ -1937,6 +1937,10 @@ module tb_faults
   localparam int HeldCells = 6;
   localparam int WaitingCells = 4;
 
+  // beats and code words corrected in each cell of the first SECDED round
+  localparam int SbeBeats = 2;
+  localparam int SbeWords = 3;
+
   // stored bits of an OM buffer bank, flipped in every row through the macro models
   localparam int OmLaneRows = K * N * OmCellsPerPair / 2;
   localparam int MacroPairRows = 256;
@@ -2041,6 +2045,7 @@ module tb_faults
     int with_tuser;
     int masking;
     int poisoned;
+    int lost;
     require_full_log = 1;
     quiet_im = K / 2;
     om = 1;
@@ -2052,38 +2057,52 @@ module tb_faults
     join_none
     wait_slots(20);
 
-    // rounds 0 to 2 flip one bit of beat 2, two bits of beat 0 and two bits of beat 3 under the
-    // cells held in OM 1, and miss the two cells that the stalled port has read ahead
+    // round 0 holds cells for ports N+1 and N+2, whose readers take beats 3 and 2 in the same
+    // cycle, and flips one word of beat 2 and two words of beat 3, so that both readers correct
+    // in one cycle; rounds 1 and 2 flip two bits of beat 0 and of beat 3 under the cells held
+    // for port N+1; no round hits the two cells that a stalled port has read ahead
     for (int round = 0; round < 3; round++) begin
       int beat;
-      int second_bit;
-      beat = round == 1 ? 0 : (round == 0 ? 2 : 3);
+      int ports;
+      beat  = round == 1 ? 0 : 3;
+      ports = round == 0 ? 2 : 1;
       tags.delete();
-      fabric.sink_control[port].mode = ReadyStalled;
-      for (int c = 0; c < HeldCells; c++) begin
-        akm_cell item;
-        int source;
-        source = (quiet_im + 1 + c % (K - 1)) % K * N + c % N;
-        item = scoreboard.make_cell(source, om, port % N);
-        scoreboard.queued(item);
-        fabric.source_control[source].pending.push_back(item);
-        tags.push_back(item.tag);
+      for (int q = 0; q < ports; q++) begin
+        fabric.sink_control[port+q].mode = ReadyStalled;
+        for (int c = 0; c < HeldCells; c++) begin
+          akm_cell item;
+          int source;
+          source = (quiet_im + 1 + c % (K - 1)) % K * N + (c + q) % N;
+          item = scoreboard.make_cell(source, om, (port + q) % N);
+          scoreboard.queued(item);
+          fabric.source_control[source].pending.push_back(item);
+          tags.push_back(item.tag);
+        end
       end
       wait_slots(30);
-      flip_om_beat(om, beat, 9);
-      if (round > 0) flip_om_beat(om, beat, 40);
+      if (round == 0) begin
+        flip_om_beat(om, 2, 9);
+        flip_om_beat(om, 3, 9);
+        flip_om_beat(om, 3, 100);
+      end else begin
+        flip_om_beat(om, beat, 9);
+        flip_om_beat(om, beat, 40);
+      end
       if (round == 2) foreach (tags[e]) lost_tags[tags[e]] = 1;
-      fabric.sink_control[port].mode = ReadyAlways;
+      for (int q = 0; q < ports; q++) fabric.sink_control[port+q].mode = ReadyAlways;
       wait_slots(30);
-      $display("tb: round %0d, beat %0d, %0d of %0d cells not delivered", round, beat,
-               undelivered(tags), HeldCells);
+      $display("tb: round %0d, %0d of %0d cells not delivered", round, undelivered(tags),
+               ports * HeldCells);
       expect_value($sformatf("round %0d cells discarded", round), undelivered(tags),
                    round == 1 ? HeldCells - EgressReadAhead : 0);
       foreach (tags[e]) forget(tags[e]);
     end
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, lost);
     buffer_counter(AKM_SPACE_OM_BUFFER, om, AKM_BUFFER_SBE, om_sbe);
     buffer_counter(AKM_SPACE_OM_BUFFER, om, AKM_BUFFER_DBE, om_dbe);
-    expect_value("single-bit errors corrected in OM 1", om_sbe, HeldCells - EgressReadAhead);
+    expect_value("single-bit errors corrected in OM 1", om_sbe,
+                 2 * SbeWords * (HeldCells - EgressReadAhead));
+    expect_at_least("events lost when two readers of OM 1 corrected in one cycle", lost, 1);
     expect_value("cells with an uncorrectable word in OM 1", om_dbe,
                  2 * (HeldCells - EgressReadAhead));
     egress_counter(port, AKM_EGRESS_BAD_DISCARDED, discarded);
@@ -2130,7 +2149,10 @@ module tb_faults
     buffer_counter(AKM_SPACE_OM_BUFFER, om, AKM_BUFFER_SBE, value);
     expect_value("single-bit errors corrected in OM 1 at the end", value, om_sbe);
     collect_log();
-    expect_value("EvBufferSbe entries", logged(AKM_EV_BUFFER_SBE), HeldCells - EgressReadAhead);
+    expect_value("EvBufferSbe entries and events lost", logged(AKM_EV_BUFFER_SBE) + lost,
+                 2 * SbeBeats * (HeldCells - EgressReadAhead));
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, value);
+    expect_value("events lost in the test", value, lost);
     expect_value("EvBufferDbe entries", logged(AKM_EV_BUFFER_DBE),
                  2 * (HeldCells - EgressReadAhead) + WaitingCells);
     poisoned = 0;
