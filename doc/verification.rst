@@ -1374,8 +1374,10 @@ schedule checker in a run of that row with its own seed.
      - ``top_uniform_crrd_og`` (849) and ``top_iterations_crrd_og`` (749).
    * - mask and resync states
      - ``fault_mask_in_flight`` and ``fault_remask_*`` (mask and unmask by
-       software and automatically), ``fault_mask_count_pending`` (several CMs
-       masked at once), ``fault_resync_race`` (port and fabric scope),
+       software and automatically), ``fault_mask_count_pending`` (automatic
+       masks with ``AUTO_MASK_LIMIT`` at ``M``), ``fault_r4_two_cms`` (a
+       crossing that is only logged), ``fault_resync_race`` (port and fabric
+       scope),
        ``fault_c2_unexpected`` (OM scope), ``fault_resync_parity`` (reply
        timeout and restart) and ``fault_resync_lost_event`` (a restart before
        the freeze).
@@ -1390,9 +1392,9 @@ schedule checker in a run of that row with its own seed.
        ``tready`` high in 90% of cycles, ``top_ingress_full`` (every port
        stalled) and ``fault_resync_lost_event``.
    * - ingress backpressure
-     - Only during reset, in ``top_reset`` and the reset rows of
-       ``tb_registers``, where a cell is offered while ``s_axis_tready`` is
-       still low. No row refuses an ingress beat outside reset. A VOQ is
+     - Only during reset, in ``top_reset``, which offers a cell while
+       ``s_axis_tready`` is still low after ``rst_n`` rises. No row refuses
+       an ingress beat outside reset. A VOQ is
        blocked, and its cells dropped, once it holds as many cells as the
        fuller lane has free unreserved rows, so an ingress port can be
        refused only once a lane has no unreserved row left. When the VOQs of
