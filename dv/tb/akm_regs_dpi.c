@@ -1,6 +1,10 @@
 #include <string.h>
 
-#include "akm_regs.h"
+#include "../../sw/akm_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
 
 #define ENTRY(name) {#name, name},
 
@@ -138,3 +142,7 @@ unsigned akm_regs_ind_matcher(int set, int im, int kind, int index) {
 unsigned akm_regs_ind_central(int set, int cm, int om) { return AKM_IND_CENTRAL(set, cm, om); }
 
 unsigned akm_regs_ind_log(int offset) { return AKM_IND_LOG(offset); }
+
+#ifdef __cplusplus
+}
+#endif
