@@ -2,6 +2,7 @@ module tb_admission
   import akm_pkg::*;
   import akm_cell_pkg::*;
   import akm_scoreboard_pkg::*;
+  import akm_regs_pkg::*;
 #(
     parameter int N = 3,
     parameter int M = 3,
@@ -9,16 +10,11 @@ module tb_admission
     parameter int Scheme = 0
 );
 
-  `include "akm_regs.svh"
-
   localparam int P = N * K;
   localparam int ResetSyncStages = 4;
   localparam int Limit = 3;
   localparam int Excess = 2;
 
-  // control register as written, and as the units see it from the next slot boundary
-  logic [31:0] ctrl_value;
-  logic [31:0] ctrl_in_force;
   logic clk;
   logic rst_n;
   longint cycle;
@@ -30,21 +26,16 @@ module tb_admission
       .M(M),
       .K(K),
       .Scheme(Scheme),
-      .ResetSyncStages(ResetSyncStages)
+      .ResetSyncStages(ResetSyncStages),
+      .DefaultTest("voq_limit"),
+      .WatchdogCycles(200_000)
   ) fabric (
       .rst_n(rst_n),
-      .sched_enable(ctrl_in_force[0]),
-      .iterations_minus_one(ctrl_in_force[5:4]),
       .clk(clk),
       .cycle(cycle),
       .internal_reset(internal_reset),
       .irq(irq)
   );
-
-  always @(posedge clk) begin
-    if (internal_reset) ctrl_in_force <= AKM_CTRL_RESET;
-    else if (int'(fabric.im_slot_cycle[0]) == LastSlotCycle) ctrl_in_force <= ctrl_value;
-  end
 
   akm_scoreboard scoreboard;
   int tb_errors;
@@ -101,7 +92,6 @@ module tb_admission
 
   task automatic reg_write(int unsigned address, logic [31:0] data);
     fabric.u_apb.write(16'(address), data);
-    if (address == AKM_CTRL) ctrl_value = data;
   endtask
 
   task automatic ind_read(int unsigned address, output logic [31:0] data);
@@ -127,10 +117,9 @@ module tb_admission
     logic [31:0] value;
     for (int round = 0; round < 2; round++) begin
       if (round > 0) begin
-        rst_n = 1'b0;
+        rst_n <= 1'b0;
         wait_cycles(8);
-        rst_n = 1'b1;
-        ctrl_value = AKM_CTRL_RESET;
+        rst_n <= 1'b1;
         wait_cycles(ResetSyncStages + 4 * SlotCycles);
       end
       ind_read(fault_address(AKM_FAULT_LOG, AKM_LOG_COUNT), value);
@@ -202,11 +191,10 @@ module tb_admission
 
   initial begin
     int errors;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "voq_limit";
-    ctrl_value = AKM_CTRL_RESET;
-    rst_n = 1'b0;
+    test_name = fabric.requested_test();
+    rst_n <= 1'b0;
     wait_cycles(8);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     wait_cycles(ResetSyncStages + 2);
     $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     case (test_name)
@@ -217,22 +205,7 @@ module tb_admission
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("tb: %0d cycles simulated", cycle);
-    if (errors == 0) begin
-      $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
-    end else begin
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, %0d errors", test_name, N, M, K,
-               Scheme, errors);
-    end
-    $finish;
-  end
-
-  // hung test
-  always @(posedge clk) begin
-    if (cycle > 200_000) begin
-      $error("tb: cycle watchdog");
-      $display("TEST FAILED: %s, cycle watchdog", test_name);
-      $finish;
-    end
+    fabric.report_verdict(errors);
   end
 
 endmodule

@@ -2,17 +2,20 @@ module akm_fabric_harness
   import akm_pkg::*;
   import akm_cell_pkg::*;
   import akm_scoreboard_pkg::*;
+  import akm_regs_pkg::*;
 #(
     parameter int N = 4,
     parameter int M = 4,
     parameter int K = 4,
     parameter int Scheme = 0,
     parameter bit ScheduleCheck = 1,
-    parameter int ResetSyncStages = 4
+    parameter int ResetSyncStages = 4,
+    // the schedule model follows the control of the fabric itself, not the testbench's copy
+    parameter bit ControlFromFabric = 0,
+    parameter string DefaultTest = "",
+    parameter longint WatchdogCycles = 1_000_000
 ) (
     input  logic         rst_n,
-    input  logic         sched_enable,
-    input  logic   [1:0] iterations_minus_one,
     output logic         clk,
     output longint       cycle,
     output logic         internal_reset,
@@ -41,8 +44,10 @@ module akm_fabric_harness
   logic                        pready;
   logic                        pslverr;
 
-  // the fabric reset falls at time zero, before the first clock edge and once every process
-  // waits on it, so that a fabric started from random state sees the edge that asserts its reset
+  // The fabric reset falls at time 1 and the clock starts at time 2, so that a fabric started
+  // from random state sees the edge that asserts its reset before any clock edge, and no
+  // process clocked on either edge runs with the reset unknown. Some simulators miss a fall at
+  // time 0.
   logic                        power_on;
   logic                        fabric_rst_n;
 
@@ -81,8 +86,8 @@ module akm_fabric_harness
   // clock, cycle count and the reset the synchronizer releases
   initial begin
     power_on = 1'b1;
-    #0 power_on = 1'b0;
-    clk = 1'b0;
+    #1 power_on = 1'b0;
+    #1 clk = 1'b0;
     forever #1 clk = ~clk;
   end
 
@@ -183,6 +188,37 @@ module akm_fabric_harness
     assign credit_message[p] = dut.credit_bus[p].message;
   end
 
+  // CTRL as the units see it. A write that completes on the last edge of a slot takes effect at
+  // that boundary, so the tracker takes the write from the bus and not from the testbench.
+  logic [31:0] ctrl_written;
+  logic [31:0] ctrl_in_force;
+  logic        ctrl_write;
+  logic        sched_enable;
+  logic [ 1:0] iterations_minus_one;
+
+  assign ctrl_write = psel && penable && pready && pwrite && (paddr == 16'(AKM_CTRL));
+
+  always @(posedge clk) begin
+    if (internal_reset) begin
+      ctrl_written  <= AKM_CTRL_RESET;
+      ctrl_in_force <= AKM_CTRL_RESET;
+    end else begin
+      if (ctrl_write) ctrl_written <= pwdata;
+      if (int'(im_slot_cycle[0]) == LastSlotCycle) begin
+        ctrl_in_force <= ctrl_write ? pwdata : ctrl_written;
+      end
+    end
+  end
+
+  if (ControlFromFabric) begin : g_fabric_control
+    assign sched_enable = dut.control.ctrl.sched_enable;
+    assign iterations_minus_one = dut.control.ctrl.iterations_minus_one;
+  end else begin : g_tracked_control
+    assign sched_enable = (ctrl_in_force & AKM_CTRL_ENABLE_MASK) != 0;
+    assign iterations_minus_one =
+        2'((ctrl_in_force & AKM_CTRL_ITERATIONS_MASK) >> AKM_CTRL_ITERATIONS_SHIFT);
+  end
+
   // slot-accurate match check at the IM readers
   int schedule_mismatches;
   int schedule_stray_requests;
@@ -246,5 +282,36 @@ module akm_fabric_harness
     return u_apb.errors + schedule_mismatches + schedule_stray_requests +
         dut.u_fabric_checker.errors;
   endfunction
+
+  // test selection, verdict and cycle watchdog
+  longint max_cycles;
+
+  function automatic string requested_test();
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = DefaultTest;
+    return name;
+  endfunction
+
+  function automatic string run_label();
+    return $sformatf("%s N=%0d M=%0d K=%0d Scheme=%0d", requested_test(), N, M, K, Scheme);
+  endfunction
+
+  task automatic report_verdict(int errors);
+    if (errors == 0) $display("TEST PASSED: %s", run_label());
+    else $display("TEST FAILED: %s, %0d errors", run_label(), errors);
+    $finish;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = WatchdogCycles;
+  end
+
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      $error("harness: watchdog at %0d cycles", max_cycles);
+      $display("TEST FAILED: %s, cycle watchdog", run_label());
+      $finish;
+    end
+  end
 
 endmodule

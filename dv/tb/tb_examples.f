@@ -16,6 +16,8 @@ dv/bind/akm_link_receiver_checker.sv
 dv/bind/akm_voq_manager_checker.sv
 dv/model/akm_model_pkg.sv
 dv/model/akm_schedule_checker.sv
+dv/tb/akm_regs_dpi.c
+dv/tb/akm_regs_pkg.sv
 dv/tb/akm_cell_pkg.sv
 dv/tb/akm_scoreboard.sv
 dv/bfm/akm_axis_source_bfm.sv

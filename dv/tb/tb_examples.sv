@@ -2,11 +2,10 @@ module tb_examples
   import akm_pkg::*;
   import akm_cell_pkg::*;
   import akm_model_pkg::*;
+  import akm_regs_pkg::*;
 #(
     parameter int Scheme = 0
 );
-
-  `include "akm_regs.svh"
 
   localparam int N = 3;
   localparam int M = 3;
@@ -17,10 +16,6 @@ module tb_examples
   localparam int DrainPolls = 64;
   localparam int DeliveryTimeout = 4000;
   localparam int SlaveStride = 8;
-
-  // control register as written, and as the units see it from the next slot boundary on
-  logic [31:0] ctrl_value;
-  logic [31:0] ctrl_in_force;
 
   logic clk;
   logic rst_n;
@@ -33,21 +28,16 @@ module tb_examples
       .M(M),
       .K(K),
       .Scheme(Scheme),
-      .ResetSyncStages(ResetSyncStages)
+      .ResetSyncStages(ResetSyncStages),
+      .DefaultTest("crrd_example"),
+      .WatchdogCycles(200_000)
   ) fabric (
       .rst_n(rst_n),
-      .sched_enable(ctrl_in_force[0]),
-      .iterations_minus_one(ctrl_in_force[5:4]),
       .clk(clk),
       .cycle(cycle),
       .internal_reset(internal_reset),
       .irq(irq)
   );
-
-  always @(posedge clk) begin
-    if (internal_reset) ctrl_in_force <= AKM_CTRL_RESET;
-    else if (int'(fabric.im_slot_cycle[0]) == LastSlotCycle) ctrl_in_force <= ctrl_value;
-  end
 
   int tb_errors;
 
@@ -332,7 +322,6 @@ module tb_examples
 
   task automatic reg_write(int unsigned address, logic [31:0] data);
     fabric.u_apb.write(16'(address), data);
-    if (address == AKM_CTRL) ctrl_value = data;
   endtask
 
   task automatic ind_write(int unsigned address, logic [31:0] data, bit expect_error);
@@ -1042,18 +1031,15 @@ module tb_examples
     check_against_model("after the traffic");
   endtask
 
-  string  test_name;
-  longint max_cycles;
+  string test_name;
 
   initial begin
     int errors;
     tb_errors = 0;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "crrd_example";
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200_000;
-    ctrl_value = AKM_CTRL_RESET;
-    rst_n = 1'b0;
+    test_name = fabric.requested_test();
+    rst_n <= 1'b0;
     wait_cycles(8);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     wait_cycles(ResetSyncStages + 2);
     $display("examples: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     case (test_name)
@@ -1081,21 +1067,7 @@ module tb_examples
     errors = tb_errors + fabric.checker_errors();
     $display("examples: %0d cycles simulated, %0d cells sent, %0d delivered", cycle,
              sent_cells.size(), delivered_cells);
-    if (errors == 0) begin
-      $display("TEST PASSED: %s Scheme=%0d", test_name, Scheme);
-    end else begin
-      $display("TEST FAILED: %s Scheme=%0d, %0d errors", test_name, Scheme, errors);
-    end
-    $finish;
-  end
-
-  // hung test
-  always @(posedge clk) begin
-    if (cycle > max_cycles) begin
-      $error("examples: watchdog at %0d cycles", max_cycles);
-      $display("TEST FAILED: %s Scheme=%0d, cycle watchdog", test_name, Scheme);
-      $finish;
-    end
+    fabric.report_verdict(errors);
   end
 
 endmodule

@@ -19,9 +19,8 @@ module tb_fabric
   localparam int ThroughputTarget = 940;
   localparam int CrcVectors = 16;
 
-  // control register as written, and as the units see it from the next slot boundary on
+  // control register as written
   logic [31:0] ctrl_value;
-  logic [31:0] ctrl_in_force;
 
   logic clk;
   logic rst_n;
@@ -34,21 +33,16 @@ module tb_fabric
       .M(M),
       .K(K),
       .Scheme(Scheme),
-      .ResetSyncStages(ResetSyncStages)
+      .ResetSyncStages(ResetSyncStages),
+      .DefaultTest("single"),
+      .WatchdogCycles(2_000_000)
   ) fabric (
       .rst_n(rst_n),
-      .sched_enable(ctrl_in_force[0]),
-      .iterations_minus_one(ctrl_in_force[5:4]),
       .clk(clk),
       .cycle(cycle),
       .internal_reset(internal_reset),
       .irq(irq)
   );
-
-  always @(posedge clk) begin
-    if (internal_reset) ctrl_in_force <= AKM_CTRL_RESET;
-    else if (int'(fabric.im_slot_cycle[0]) == LastSlotCycle) ctrl_in_force <= ctrl_value;
-  end
 
   // cells whose latency and IM link are recorded one by one
   localparam int ProbeQueues = MaxPorts * MaxModules;
@@ -327,7 +321,7 @@ module tb_fabric
 
   // everything inside the block and in the port models is dropped
   task automatic do_reset(int cycles);
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     for (int p = 0; p < P; p++) begin
       fabric.source_control[p].pending.delete();
       fabric.source_control[p].abort_request = 1;
@@ -341,7 +335,7 @@ module tb_fabric
     scoreboard.reset_all();
     ctrl_value = AKM_CTRL_RESET;
     wait_cycles(cycles - 2);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
   endtask
 
   task automatic report_traffic(string label);
@@ -909,20 +903,18 @@ module tb_fabric
     $display("tb: crc routine matches %0d reference cells", count);
   endtask
 
-  string  test_name;
-  longint max_cycles;
+  string test_name;
 
   initial begin
     int slots;
     int errors;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "single";
+    test_name = fabric.requested_test();
     if (!$value$plusargs("slots=%d", slots)) slots = 0;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     ctrl_value = AKM_CTRL_RESET;
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     check_crc_vectors();
     wait_cycles(8);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     wait_cycles(ResetSyncStages + 2);
     $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     case (test_name)
@@ -940,23 +932,7 @@ module tb_fabric
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("tb: %0d cycles simulated", cycle);
-    if (errors == 0) begin
-      $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
-    end else begin
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, %0d errors", test_name, N, M, K,
-               Scheme, errors);
-    end
-    $finish;
-  end
-
-  // hung test
-  always @(posedge clk) begin
-    if (cycle > max_cycles) begin
-      $error("tb: watchdog at %0d cycles", max_cycles);
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, cycle watchdog", test_name, N, M, K,
-               Scheme);
-      $finish;
-    end
+    fabric.report_verdict(errors);
   end
 
 endmodule

@@ -2,14 +2,13 @@ module tb_faults
   import akm_pkg::*;
   import akm_cell_pkg::*;
   import akm_scoreboard_pkg::*;
+  import akm_regs_pkg::*;
 #(
     parameter int N = 4,
     parameter int M = 4,
     parameter int K = 4,
     parameter int Scheme = 0
 );
-
-  `include "akm_regs.svh"
 
   localparam int P = N * K;
   localparam int ResetSyncStages = 4;
@@ -44,11 +43,12 @@ module tb_faults
       .K(K),
       .Scheme(Scheme),
       .ScheduleCheck(1),
-      .ResetSyncStages(ResetSyncStages)
+      .ResetSyncStages(ResetSyncStages),
+      .ControlFromFabric(1),
+      .DefaultTest("grant_last_cell"),
+      .WatchdogCycles(1_000_000)
   ) fabric (
       .rst_n(rst_n),
-      .sched_enable(fabric.dut.control.ctrl.sched_enable),
-      .iterations_minus_one(fabric.dut.control.ctrl.iterations_minus_one),
       .clk(clk),
       .cycle(cycle),
       .internal_reset(internal_reset),
@@ -1752,17 +1752,15 @@ module tb_faults
     end
   endtask
 
-  string  test_name;
-  longint max_cycles;
+  string test_name;
 
   initial begin
     int errors;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "grant_last_cell";
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1_000_000;
-    rst_n = 1'b0;
+    test_name = fabric.requested_test();
+    rst_n <= 1'b0;
     check_crc_vectors();
     wait_cycles(8);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     wait_cycles(ResetSyncStages + 2);
     $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     case (test_name)
@@ -1789,23 +1787,7 @@ module tb_faults
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("tb: %0d cycles simulated, %0d faults injected", cycle,
              fabric.dut.u_fault_bfm.records.size());
-    if (errors == 0) begin
-      $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
-    end else begin
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, %0d errors", test_name, N, M, K,
-               Scheme, errors);
-    end
-    $finish;
-  end
-
-  // hung test
-  always @(posedge clk) begin
-    if (cycle > max_cycles) begin
-      $error("tb: watchdog at %0d cycles", max_cycles);
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, cycle watchdog", test_name, N, M, K,
-               Scheme);
-      $finish;
-    end
+    fabric.report_verdict(errors);
   end
 
 endmodule

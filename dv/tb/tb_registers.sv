@@ -17,10 +17,6 @@ module tb_registers
   localparam int PairCredits = 8;
   localparam int IrqBits = 4;
 
-  // control register as written, and as the units see it from the next slot boundary on
-  logic   [31:0] ctrl_value;
-  logic   [31:0] ctrl_in_force;
-
   logic          clk;
   logic          rst_n;
   longint        cycle;
@@ -32,21 +28,16 @@ module tb_registers
       .M(M),
       .K(K),
       .Scheme(Scheme),
-      .ResetSyncStages(ResetSyncStages)
+      .ResetSyncStages(ResetSyncStages),
+      .DefaultTest("registers"),
+      .WatchdogCycles(400_000)
   ) fabric (
       .rst_n(rst_n),
-      .sched_enable(ctrl_in_force[0]),
-      .iterations_minus_one(ctrl_in_force[5:4]),
       .clk(clk),
       .cycle(cycle),
       .internal_reset(internal_reset),
       .irq(irq)
   );
-
-  always @(posedge clk) begin
-    if (internal_reset) ctrl_in_force <= AKM_CTRL_RESET;
-    else if (int'(fabric.im_slot_cycle[0]) == LastSlotCycle) ctrl_in_force <= ctrl_value;
-  end
 
   int tb_errors;
 
@@ -171,7 +162,6 @@ module tb_registers
   task automatic reg_write(int unsigned address, logic [31:0] data);
     logic [31:0] unused;
     access (1, address, data, unused, 0, 0);
-    if (address == AKM_CTRL) ctrl_value = data & (AKM_CTRL_ENABLE_MASK | AKM_CTRL_ITERATIONS_MASK);
   endtask
 
   task automatic reg_read(int unsigned address, output logic [31:0] data);
@@ -539,7 +529,7 @@ module tb_registers
     traffic_on = 0;
 
     // everything inside the block and in the port models is dropped
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     for (int p = 0; p < P; p++) begin
       fabric.source_control[p].pending.delete();
       fabric.source_control[p].abort_request = 1;
@@ -551,7 +541,6 @@ module tb_registers
       fabric.sink_control[p].received.delete();
     end
     scoreboard.reset_all();
-    ctrl_value = AKM_CTRL_RESET;
 
     if (present) begin
       first = scoreboard.make_cell(1 % P, (P - 2) / N, (P - 2) % N);
@@ -564,7 +553,7 @@ module tb_registers
     fork
       begin
         wait_cycles(hold_cycles);
-        rst_n = 1'b1;
+        rst_n <= 1'b1;
         released = cycle;
         do @(negedge clk); while (internal_reset);
         free_cycle = cycle;
@@ -676,17 +665,14 @@ module tb_registers
     scoreboard.final_check();
   endtask
 
-  string  test_name;
-  longint max_cycles;
+  string test_name;
 
   initial begin
     int errors;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "registers";
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400_000;
-    ctrl_value = AKM_CTRL_RESET;
-    rst_n = 1'b0;
+    test_name = fabric.requested_test();
+    rst_n <= 1'b0;
     wait_cycles(8);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     wait_cycles(ResetSyncStages + 2);
     $display("registers: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     case (test_name)
@@ -698,23 +684,7 @@ module tb_registers
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("registers: %0d cycles simulated, %0d register accesses", cycle,
              fabric.u_apb.accesses);
-    if (errors == 0) begin
-      $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
-    end else begin
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, %0d errors", test_name, N, M, K,
-               Scheme, errors);
-    end
-    $finish;
-  end
-
-  // hung test
-  always @(posedge clk) begin
-    if (cycle > max_cycles) begin
-      $error("registers: watchdog at %0d cycles", max_cycles);
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, cycle watchdog", test_name, N, M, K,
-               Scheme);
-      $finish;
-    end
+    fabric.report_verdict(errors);
   end
 
 endmodule
