@@ -148,6 +148,10 @@ static const struct {
     ENTRY(AKM_EV_RESYNC_TIMEOUT)
     ENTRY(AKM_EV_CM_MASK_AUTO)
     ENTRY(AKM_EV_CM_THRESHOLD)
+    ENTRY(AKM_EV_BUFFER_SBE)
+    ENTRY(AKM_EV_BUFFER_DBE)
+    ENTRY(AKM_EV_LINK_POISON)
+    ENTRY(AKM_EV_EGRESS_BAD_CELL)
 };
 
 /* value of a numeric definition of the register header, or 0 when it has none by that name */

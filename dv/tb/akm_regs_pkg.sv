@@ -166,5 +166,9 @@ package akm_regs_pkg;
   int unsigned AKM_EV_RESYNC_TIMEOUT = header_value("AKM_EV_RESYNC_TIMEOUT");
   int unsigned AKM_EV_CM_MASK_AUTO = header_value("AKM_EV_CM_MASK_AUTO");
   int unsigned AKM_EV_CM_THRESHOLD = header_value("AKM_EV_CM_THRESHOLD");
+  int unsigned AKM_EV_BUFFER_SBE = header_value("AKM_EV_BUFFER_SBE");
+  int unsigned AKM_EV_BUFFER_DBE = header_value("AKM_EV_BUFFER_DBE");
+  int unsigned AKM_EV_LINK_POISON = header_value("AKM_EV_LINK_POISON");
+  int unsigned AKM_EV_EGRESS_BAD_CELL = header_value("AKM_EV_EGRESS_BAD_CELL");
 
 endpackage
