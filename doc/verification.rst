@@ -682,9 +682,47 @@ Tests
      - As ``throughput`` with ``+slots`` measured slots, for timing the
        simulator.
      - All checks hold. The figure is printed and not compared.
+   * - ``iterations``
+     - 90% Bernoulli load with uniform destinations and ``tready`` high.
+       ``CTRL.ITERATIONS`` is stepped through 1, 2, 3, 4, 3, 1 and 2 for 150
+       slots each. Each write starts in slot cycle 1, so that it ends before
+       the slot boundary.
+     - Every dispatch matches the transaction model, which takes the count
+       from the testbench's own copy of ``CTRL`` at the next slot boundary.
+       Each step compares dispatches for at least half of the slot capacity,
+       ``CTRL`` reads back each count, and all checks hold, VOQ limit drops
+       allowed.
+   * - ``ingress_full``
+     - ``VOQ_LIMIT`` at 1023 and every egress port stalled. IM 0 is offered
+       1.5 times its capacity, gap-free and round robin over the egress
+       ports, which are then released.
+     - IM 0 holds between 97% of ``Capacity * P / (P + 2)`` and its
+       capacity. The cells offered less those held equal the VOQ limit drops
+       plus 10 cells per egress port (8 in the OM and 2 read by the stalled
+       port). No ingress beat of IM 0 waits for ``tready``, and all checks
+       hold.
+   * - ``om_full``
+     - 50% uniform load, ``tready`` high in 90% of cycles, and every egress
+       port of OM 1 stalled for 300 slots, so that the OM holds its whole
+       reservation. The ports are then released one every 40 slots, each
+       ready in half the cycles.
+     - A lane of the OM 1 buffer is seen full in the model of its bound
+       checker, the stalled ports send nothing while stalled, the other
+       ports receive every cell offered to them less 2 per port, and all
+       checks hold, VOQ limit drops allowed.
 
 The random initial state is tested by running ``uniform`` with
 ``--two-state=random:7 --two-state-module akm_fabric``.
+
+With seed 1, ``iterations`` compared 15,419 dispatches in each build
+without a mismatch, and ``ingress_full`` left IM 0 with 1,824 cells against
+the bound of 1,820, dropped 1,088 cells at the limit and refused no ingress
+beat. ``om_full`` found a lane of OM 1 full in about 3,100 to 3,400
+lane-cycles of the stall and 220 to 290 after the first release, in the
+CRRD (seed 3), CMSD (seed 2, not a row) and CRRD-OG (seed 1) builds. Given a
+fixed count of 4 iterations instead of the testbench's copy of
+``CTRL``, the transaction model reported mismatches from the first slot run
+with one iteration.
 
 Results
 ~~~~~~~
@@ -1304,6 +1342,74 @@ below. The OM rows and the rows of the other testbenches are not in them.
      - 351 of 368 (95.4%)
      - 376 of 394 (95.4%)
 
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points and the ``ci`` rows of ``dv/tests.txt`` that
+drive them are listed below. The rows were matched to the cover points from
+their stimulus. Where a count is given, it was read from the summary of the
+schedule checker in a run of that row with its own seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - rows that drive it
+   * - scheme
+     - Every top-level and fault row runs one build, and ``top_uniform_crrd``,
+       ``top_uniform_cmsd`` and ``top_uniform_crrd_og`` run all three.
+   * - iterations, 1 to 4
+     - ``top_iterations_crrd``, ``top_iterations_cmsd`` and
+       ``top_iterations_crrd_og``, each count under 90% load. Every other
+       top-level row runs 4. The worked examples run 1, 2 and 4 at
+       ``N = M = K = 3``, and ``matcher_*_random`` draw 1 to 4 per slot.
+   * - VOQ eligible counts
+     - ``top_uniform_*``, ``top_hotspot``, ``top_iterations_*`` and, up to
+       64 VOQs per IM, ``top_throughput_*``.
+   * - open grants taken and unused
+     - ``top_uniform_crrd_og`` (2,300 open grants, 1,242 taken) and
+       ``top_iterations_crrd_og`` (4,048 and 3,620). ``fault_og_emptied``
+       checks open grants that meet a group emptied in the same slot.
+   * - dropped phase-1 matches
+     - ``top_uniform_crrd_og`` (849) and ``top_iterations_crrd_og`` (749).
+   * - mask and resync states
+     - ``fault_mask_in_flight`` and ``fault_remask_*`` (mask and unmask by
+       software and automatically), ``fault_mask_count_pending`` (automatic
+       masks with ``AUTO_MASK_LIMIT`` at ``M``), ``fault_r4_two_cms`` (a
+       crossing that is only logged), ``fault_resync_race`` (port and fabric
+       scope),
+       ``fault_c2_unexpected`` (OM scope), ``fault_resync_parity`` (reply
+       timeout and restart) and ``fault_resync_lost_event`` (a restart before
+       the freeze).
+   * - SECDED events, single and double, IM and OM buffers
+     - ``fault_sram_sbe`` (single, IM), ``fault_secded`` and
+       ``fault_secded_crrd_og`` (single in the OM, double in both), and the
+       ``buffer_*_sbe`` and ``buffer_*_dbe`` unit rows.
+   * - egress not ready
+     - ``top_stall`` and ``top_stall_8`` (one port stalled for 600 and 400
+       slots, so its OM pairs and then its VOQs fill), ``top_om_full_*``
+       (every port of one OM stalled until its buffer is full), every row with
+       ``tready`` high in 90% of cycles, ``top_ingress_full`` (every port
+       stalled) and ``fault_resync_lost_event``.
+   * - ingress backpressure
+     - Only during reset, in ``top_reset``, which offers a cell while
+       ``s_axis_tready`` is still low after ``rst_n`` rises. No row refuses
+       an ingress beat outside reset. A VOQ is
+       blocked, and its cells dropped, once it holds as many cells as the
+       fuller lane has free unreserved rows, so an ingress port can be
+       refused only once a lane has no unreserved row left. When the VOQs of
+       an IM fill together, as in ``top_ingress_full`` and ``top_fill``, they
+       stop near ``Capacity * Q / (Q + 2)`` for ``Q`` VOQs. When they fill
+       one after another, each takes the free rows of the fuller lane, so
+       the free rows shrink by about a third per VOQ. A probe run at 16
+       ports, with every egress port stalled and the credits of IM 0 used
+       up first, filled the 16 VOQs of IM 0 one after another. It ended
+       with 2,046 cells held, one free row per lane, every VOQ blocked and
+       no beat refused, because a lane can be used up only by a VOQ that is
+       empty when one row is left. At 64 ports the same fill over 64 VOQs
+       should use up a lane and drive this cover point. No row does so, and
+       no such run was made.
+
 Formal proofs
 -------------
 
@@ -1835,6 +1941,41 @@ Tests
        boundary, the masking count and every link error count of CM 1 are 0
        after the unmask, cells cross CM 1 again, and nothing but the
        corrupted cells is lost.
+   * - ``resync_lost_event``
+     - The error log is filled with ingress discards and is not read.
+       Egress port ``2N-2`` is stalled, IM 0 sends it 6 cells, and 4 slots
+       later IMs 1 to 3 send it 3, 5 and 2. The credit messages of the two
+       IM 0 cells that the stalled port reads ahead get bad parity, while
+       every idle ingress port discards a bad-CRC cell in every slot. The
+       port is then released and every IM sends it 16 more cells.
+     - Each bad message starts one resync of the port, broadcast in the
+       slot of the message or the next, so the second restarts the first.
+       The log keeps its 64 entries, and the events lost before it and at it
+       are at least the discards and the bad messages. Each IM then holds
+       8 credits less its cells in the OM (4, 5, 3 and 6, where IM 0 would
+       hold 2 without the resync) and has no cell waiting. The first two
+       cells out of the released port come from IM 0, every cell arrives,
+       and every credit count is 8 after the drain.
+   * - ``secded``
+     - 40% load from every IM but IM ``K/2`` to every OM but OM 1, with
+       ``tready`` high in 90% of cycles. In three rounds, egress port
+       ``N+1`` (and ``N+2`` in the first) is stalled while 6 cells from the
+       other IMs reach it, and bits are flipped in every row of OM 1 before
+       the port is released: one code word of beat 2 and two of beat 3, then
+       two bits of beat 0, then two bits of beat 3. The readers of ports
+       ``N+1`` and ``N+2`` take beats 3 and 2 in the same cycle. Then IM
+       ``K/2`` sends the stalled port 14 cells, of which 4 wait for credits,
+       and two bits of beat 0 are flipped in every row of that IM.
+     - The two cells read ahead at each port arrive intact. The other cells
+       are corrected, discarded before leaving or sent with ``tuser``, round
+       by round, and the 4 poisoned cells of the IM are discarded at the
+       port. The SBE and DBE counters of both buffers (3 corrected words per
+       cell in the first round), the port's discard and ``tuser`` counters
+       and the ``EvBufferDbe``, ``EvLinkPoison`` and ``EvEgressBadCell``
+       entries count exactly those cells. The ``EvBufferSbe`` entries and
+       the class 6 count add up to the 16 beats corrected, at least one
+       event is lost to two readers correcting in one cycle, no masking
+       count moves, and every other cell arrives intact.
 
 The frozen check follows every resync broadcast of slot ``t``, which takes
 effect at ``S = t + 2``. No cell for a covered port is dispatched in data
@@ -1862,6 +2003,14 @@ ignored a credit sent right behind it, so its pair kept 7 credits. The
 credit sum of the fabric checker leaves a pair out from a corrupted credit
 message or a resync broadcast until two cycles after the reply of the port's
 newest epoch, because the sum need not hold during a resynchronization.
+
+In ``resync_lost_event`` with seed 1, 466 events were lost after the log
+filled, 223 of them before the log, and both bad credit events reached the
+fault manager and were lost at the full log (see the known issues). Its
+credit counts after the resync were those listed above. ``secded`` passed
+in the CRRD build with seed 1 and in the CRRD-OG build with seed 2, and in
+both 4 of the 16 ``EvBufferSbe`` events of the first round were lost to two
+readers correcting in one cycle.
 
 Mask target
 ~~~~~~~~~~~

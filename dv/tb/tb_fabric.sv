@@ -18,10 +18,10 @@ module tb_fabric
   localparam int ThroughputLoad = 950;
   localparam int ThroughputTarget = 940;
   localparam int CrcVectors = 16;
+  localparam int EgressReadAhead = 2;
 
-  // control register as written, and as the units see it from the next slot boundary on
+  // control register as written
   logic [31:0] ctrl_value;
-  logic [31:0] ctrl_in_force;
 
   logic clk;
   logic rst_n;
@@ -34,21 +34,16 @@ module tb_fabric
       .M(M),
       .K(K),
       .Scheme(Scheme),
-      .ResetSyncStages(ResetSyncStages)
+      .ResetSyncStages(ResetSyncStages),
+      .DefaultTest("single"),
+      .WatchdogCycles(2_000_000)
   ) fabric (
       .rst_n(rst_n),
-      .sched_enable(ctrl_in_force[0]),
-      .iterations_minus_one(ctrl_in_force[5:4]),
       .clk(clk),
       .cycle(cycle),
       .internal_reset(internal_reset),
       .irq(irq)
   );
-
-  always @(posedge clk) begin
-    if (internal_reset) ctrl_in_force <= AKM_CTRL_RESET;
-    else if (int'(fabric.im_slot_cycle[0]) == LastSlotCycle) ctrl_in_force <= ctrl_value;
-  end
 
   // cells whose latency and IM link are recorded one by one
   localparam int ProbeQueues = MaxPorts * MaxModules;
@@ -327,7 +322,7 @@ module tb_fabric
 
   // everything inside the block and in the port models is dropped
   task automatic do_reset(int cycles);
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     for (int p = 0; p < P; p++) begin
       fabric.source_control[p].pending.delete();
       fabric.source_control[p].abort_request = 1;
@@ -341,7 +336,7 @@ module tb_fabric
     scoreboard.reset_all();
     ctrl_value = AKM_CTRL_RESET;
     wait_cycles(cycles - 2);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
   endtask
 
   task automatic report_traffic(string label);
@@ -879,6 +874,181 @@ module tb_fabric
     finish_traffic(40000);
   endtask
 
+  // each iteration count under heavy load, changed in mid-traffic, every slot checked by the
+  // transaction model
+  task automatic test_iterations(int slots);
+    int     counts[$];
+    int     matched_before;
+    longint delivered_before;
+    logic   [31:0] value;
+    counts = '{1, 2, 3, 4, 3, 1, 2};
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyAlways, 100);
+    traffic_load = 900;
+    traffic_on = 1;
+    foreach (counts[step]) begin
+      // a write that ends mid-slot, so the testbench image and the fabric change at one boundary
+      wait_slot_cycle(1);
+      reg_write(AKM_CTRL, (ctrl_value & ~AKM_CTRL_ITERATIONS_MASK) |
+                32'((counts[step] - 1) << AKM_CTRL_ITERATIONS_SHIFT));
+      fabric.u_apb.read(16'(AKM_CTRL), value);
+      if (int'((value & AKM_CTRL_ITERATIONS_MASK) >> AKM_CTRL_ITERATIONS_SHIFT) + 1 !=
+          counts[step]) begin
+        tb_fail($sformatf("CTRL 0x%08h after writing %0d iterations", value, counts[step]));
+      end
+      wait_cycles(2 * SlotCycles);
+      matched_before = fabric.schedule_matched_cells;
+      delivered_before = scoreboard.delivered;
+      wait_cycles(slots * SlotCycles);
+      $display("tb: %0d iterations: %0d dispatches matched by the model, %0d cells delivered in %0d slots",
+               counts[step], fabric.schedule_matched_cells - matched_before,
+               scoreboard.delivered - delivered_before, slots);
+      if (fabric.schedule_matched_cells - matched_before < slots * P / 2) begin
+        tb_fail($sformatf("%0d iterations: only %0d dispatches compared in %0d slots",
+                          counts[step], fabric.schedule_matched_cells - matched_before, slots));
+      end
+    end
+    traffic_on = 0;
+    report_traffic("iterations");
+    finish_traffic(400000);
+  endtask
+
+  // cycles in which an ingress port of IM 0 offers a beat that is not taken
+  bit     ingress_watch = 0;
+  longint ingress_stall_cycles = 0;
+
+  always @(negedge clk) begin
+    if (ingress_watch && !internal_reset) begin
+      for (int h = 0; h < N; h++) begin
+        if (fabric.s_axis_tvalid[h] && !fabric.s_axis_tready[h]) ingress_stall_cycles++;
+      end
+    end
+  end
+
+  // IM 0 offered half again its buffer, gap-free, while every egress port is stalled. Filling
+  // together, the VOQs are blocked near Capacity * P / (P + 2), far from a full lane, so every
+  // cell is admitted or dropped at once and tready stays high.
+  task automatic test_ingress_full();
+    logic   [31:0] value;
+    int            held;
+    int            offered;
+    int            bound;
+    int            dropped;
+    longint        start;
+    scoreboard.allow_limit_drops = 1;
+    reg_write(AKM_VOQ_LIMIT, AKM_VOQ_LIMIT_MASK);
+    set_sinks(ReadyStalled, 0);
+    ingress_watch = 1;
+    offered = ImCellCapacity * 3 / 2;
+    for (int c = 0; c < offered / N; c++) begin
+      for (int h = 0; h < N; h++) send_to(h, (c * N + h) % P);
+    end
+    start = cycle;
+    while (!sources_idle() && cycle - start < 200000) wait_cycles(SlotCycles);
+    wait_cycles(20 * SlotCycles);
+    ingress_watch = 0;
+
+    held = 0;
+    for (int v = 0; v < P; v++) begin
+      ind_read(voq_address(0, AKM_VOQ_OCCUPANCY, v), value);
+      held += int'(value);
+    end
+    dropped = 0;
+    for (int h = 0; h < N; h++) dropped += int'(scoreboard.ingress_count[h][DropLimit]);
+    bound = ImCellCapacity * P / (P + 2);
+    $display(
+        "tb: IM 0 holds %0d of %0d cells offered (headroom rule bound %0d), %0d dropped at the limit, %0d cycles with an ingress beat not taken",
+        held, offered, bound, dropped, ingress_stall_cycles);
+    if (held < bound * 97 / 100 || held > ImCellCapacity) begin
+      tb_fail($sformatf("IM 0 holds %0d cells, bound %0d", held, bound));
+    end
+    expect_cells("cells offered, less those held and those past IM 0", offered - held,
+                 dropped + P * (OmCellsPerPair + EgressReadAhead));
+    if (ingress_stall_cycles != 0) begin
+      tb_fail($sformatf("%0d cycles with an ingress beat of IM 0 not taken", ingress_stall_cycles));
+    end
+
+    set_sinks(ReadyAlways, 100);
+    finish_traffic(400000);
+  endtask
+
+  task automatic expect_cells(string what, int seen, int expected);
+    $display("tb: %s %0d, expected %0d", what, seen, expected);
+    if (seen != expected) tb_fail($sformatf("%s %0d, expected %0d", what, seen, expected));
+  endtask
+
+  // cycles in which a lane of the OM 1 buffer has no free row, from its checker's own model
+  bit     om_lane_watch = 0;
+  longint om_lane_full_cycles = 0;
+
+  always @(negedge clk) begin
+    if (om_lane_watch && !internal_reset) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (fabric.dut.g_om[1].u_output_module.u_cell_buffer.u_checker.model_free[lane] == 0) begin
+          om_lane_full_cycles++;
+        end
+      end
+    end
+  end
+
+  // every port of OM 1 stalled under uniform load until the OM holds its whole reservation, then
+  // released one at a time, so that links write into a full lane while a port starts reading
+  task automatic test_om_full(int slots);
+    longint running_before;
+    longint running_after;
+    longint running_offered;
+    longint stalled_delivered;
+    int     om;
+    om = 1;
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyRandom, 90);
+    for (int h = 0; h < N; h++) fabric.sink_control[om*N+h].mode = ReadyStalled;
+    om_lane_full_cycles = 0;
+    om_lane_watch = 1;
+    running_before = 0;
+    running_offered = 0;
+    foreach (fabric.sink_control[p]) begin
+      if (p / N != om) begin
+        running_before += fabric.sink_control[p].cells;
+        running_offered -= offered[p];
+      end
+    end
+    traffic_load = 500;
+    traffic_on = 1;
+    wait_cycles(slots * SlotCycles);
+    stalled_delivered = 0;
+    for (int h = 0; h < N; h++) stalled_delivered += fabric.sink_control[om*N+h].cells;
+    if (stalled_delivered != 0) tb_fail($sformatf("stalled ports delivered %0d cells", stalled_delivered));
+    $display("tb: %0d lane-cycles of OM %0d full after %0d slots with its ports stalled",
+             om_lane_full_cycles, om, slots);
+
+    // release one port every 40 slots, each taking half the cycles at first
+    for (int h = 0; h < N; h++) begin
+      fabric.sink_control[om*N+h].mode = ReadyRandom;
+      fabric.sink_control[om*N+h].ready_percent = 50;
+      wait_cycles(40 * SlotCycles);
+    end
+    traffic_on = 0;
+    wait_cycles(40 * SlotCycles);
+    running_after = 0;
+    foreach (fabric.sink_control[p]) begin
+      if (p / N != om) begin
+        running_after += fabric.sink_control[p].cells;
+        running_offered += offered[p];
+      end
+    end
+    $display("tb: other ports received %0d of %0d cells offered, %0d lane-cycles of OM %0d full",
+             running_after - running_before, running_offered, om_lane_full_cycles, om);
+    if (running_after - running_before < running_offered - 2 * P) begin
+      tb_fail($sformatf("other ports received %0d of %0d cells", running_after - running_before,
+                        running_offered));
+    end
+    if (om_lane_full_cycles == 0) tb_fail($sformatf("no lane of OM %0d became full", om));
+    om_lane_watch = 0;
+    set_sinks(ReadyAlways, 100);
+    finish_traffic(400000);
+  endtask
+
   // crc routine against the generated reference cells
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
@@ -909,20 +1079,18 @@ module tb_fabric
     $display("tb: crc routine matches %0d reference cells", count);
   endtask
 
-  string  test_name;
-  longint max_cycles;
+  string test_name;
 
   initial begin
     int slots;
     int errors;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "single";
+    test_name = fabric.requested_test();
     if (!$value$plusargs("slots=%d", slots)) slots = 0;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     ctrl_value = AKM_CTRL_RESET;
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     check_crc_vectors();
     wait_cycles(8);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     wait_cycles(ResetSyncStages + 2);
     $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     case (test_name)
@@ -936,27 +1104,14 @@ module tb_fabric
       "reset":      test_reset(slots ? slots : 300);
       "throughput": test_throughput(ThroughputWarmupSlots, ThroughputSlots, 1);
       "speed":      test_throughput(slots ? slots / 4 : 50, slots ? slots : 200, 0);
+      "iterations": test_iterations(slots ? slots : 150);
+      "ingress_full": test_ingress_full();
+      "om_full":    test_om_full(slots ? slots : 300);
       default:      tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("tb: %0d cycles simulated", cycle);
-    if (errors == 0) begin
-      $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
-    end else begin
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, %0d errors", test_name, N, M, K,
-               Scheme, errors);
-    end
-    $finish;
-  end
-
-  // hung test
-  always @(posedge clk) begin
-    if (cycle > max_cycles) begin
-      $error("tb: watchdog at %0d cycles", max_cycles);
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, cycle watchdog", test_name, N, M, K,
-               Scheme);
-      $finish;
-    end
+    fabric.report_verdict(errors);
   end
 
 endmodule

@@ -2,14 +2,13 @@ module tb_faults
   import akm_pkg::*;
   import akm_cell_pkg::*;
   import akm_scoreboard_pkg::*;
+  import akm_regs_pkg::*;
 #(
     parameter int N = 4,
     parameter int M = 4,
     parameter int K = 4,
     parameter int Scheme = 0
 );
-
-  `include "akm_regs.svh"
 
   localparam int P = N * K;
   localparam int ResetSyncStages = 4;
@@ -44,11 +43,12 @@ module tb_faults
       .K(K),
       .Scheme(Scheme),
       .ScheduleCheck(1),
-      .ResetSyncStages(ResetSyncStages)
+      .ResetSyncStages(ResetSyncStages),
+      .ControlFromFabric(1),
+      .DefaultTest("grant_last_cell"),
+      .WatchdogCycles(1_000_000)
   ) fabric (
       .rst_n(rst_n),
-      .sched_enable(fabric.dut.control.ctrl.sched_enable),
-      .iterations_minus_one(fabric.dut.control.ctrl.iterations_minus_one),
       .clk(clk),
       .cycle(cycle),
       .internal_reset(internal_reset),
@@ -1738,6 +1738,430 @@ module tb_faults
     end
   endtask
 
+  // a stalled egress port reads two cells into its FIFO and output register
+  localparam int EgressReadAhead = 2;
+
+  // ingress port of every cell that starts on one egress port
+  int order_port = -1;
+  int order_sources[$];
+  int order_beats = 0;
+
+  always @(negedge clk) begin
+    if (order_port >= 0 && !internal_reset && fabric.m_axis_tvalid[order_port] &&
+        fabric.m_axis_tready[order_port]) begin
+      if (order_beats % CellBeats == 0) begin
+        order_sources.push_back(int'(fabric.m_axis_tdata[order_port][8*SourceByte+:32]));
+      end
+      order_beats++;
+    end
+  end
+
+  task automatic voq_counter(int im, int kind, int voq, output int value);
+    logic [31:0] data;
+    ind_read((AKM_SPACE_VOQ << AKM_IND_SPACE_SHIFT) | (im << AKM_IND_MODULE_SHIFT) |
+                 (kind << AKM_IND_KIND_SHIFT) | voq, data);
+    value = int'(data);
+  endtask
+
+  // a bad-CRC cell from every idle ingress port in every slot
+  int busy_cells = 0;
+
+  task automatic busy_lanes(int slots);
+    for (int s = 0; s < slots; s++) begin
+      for (int p = 0; p < P; p++) begin
+        if (fabric.source_control[p].pending.size() == 0) begin
+          send(p, int'($urandom_range(P - 1)), FaultCrc);
+          busy_cells++;
+        end
+      end
+      wait_slots(1);
+    end
+  endtask
+
+  // cells sent from IM i to the port under test, none above the pair's 8 credits
+  function automatic int resync_cells(int im);
+    return im == 0 ? 6 : 1 + (im * 2) % 5;
+  endfunction
+
+  // two credit messages with bad parity, a slot apart, while the log is full and the ingress
+  // discards of every port keep the event lanes busy, so that their events are lost and only the
+  // request bits can start and restart the resync
+  task automatic test_resync_lost_event();
+    log_entry_t held[$];
+    log_entry_t after[$];
+    int port;
+    int voq;
+    int count;
+    int overflow_before;
+    int lost_before;
+    int parity_before;
+    int overflow;
+    int lost;
+    int parity;
+    int resyncs_before;
+    int value;
+    int started;
+    int bad_credits;
+    int fault_slots[$];
+    require_full_log = 0;
+    set_sinks(ReadyAlways, 100);
+    if (N < 3) tb_fail("resync_lost_event needs at least 3 ports per module");
+    port = N + N - 2;
+    voq = (port % N) * K + port / N;
+    order_port = port;
+
+    // fill the error log with ingress discards and keep it full
+    for (int round = 0; round < 16; round++) begin
+      for (int p = 0; p < P; p++) send(p, int'($urandom_range(P - 1)), FaultCrc);
+      wait_slots(4);
+      log_state(count, overflow_before);
+      if (count == AKM_LOG_ENTRIES) break;
+    end
+    expect_value("log entries before the bad credits", count, AKM_LOG_ENTRIES);
+    read_entries(count, held);
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, lost_before);
+    fault_counter(AKM_FAULT_CREDIT_PARITY, parity_before);
+    resyncs_before = resyncs.size();
+
+    // the first two cells at the stalled port are IM 0's, read into its egress FIFO a slot
+    // apart, and both their credit messages are corrupted
+    fabric.sink_control[port].mode = ReadyStalled;
+    fabric.dut.u_fault_bfm.corrupt_credits(P'(1) << port, EgressReadAhead);
+    fork
+      busy_lanes(30);
+    join_none
+    wait_slots(2);
+    for (int c = 0; c < resync_cells(0); c++) send(c % 2, port);
+    wait_slots(4);
+    for (int i = 1; i < K; i++) begin
+      for (int c = 0; c < resync_cells(i); c++) send(i * N + c % 2, port);
+    end
+    started = int'(slot_number);
+    while (fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultCredit) < EgressReadAhead &&
+           int'(slot_number) - started < 60) begin
+      wait_slots(1);
+    end
+    wait fork;
+    wait_slots(40);
+
+    // one resync per bad message, broadcast in its slot or the next
+    foreach (fabric.dut.u_fault_bfm.records[e]) begin
+      if (fabric.dut.u_fault_bfm.records[e].kind == fabric.dut.u_fault_bfm.FaultCredit) begin
+        fault_slots.push_back(fabric.dut.u_fault_bfm.records[e].slot);
+        expect_value("source IM of a bad credit", fabric.dut.u_fault_bfm.records[e].tag, 0);
+      end
+    end
+    expect_value("bad credit messages injected", fault_slots.size(), EgressReadAhead);
+    expect_value("resync broadcasts after the bad credits", resyncs.size() - resyncs_before,
+                 fault_slots.size());
+    for (int e = 0; e < fault_slots.size() && resyncs_before + e < resyncs.size(); e++) begin
+      resync_t item;
+      item = resyncs[resyncs_before+e];
+      $display("tb: bad credit in slot %0d, resync of scope %0d index %0d broadcast in slot %0d",
+               fault_slots[e], item.scope, item.index, item.slot);
+      if (item.scope != AKM_RESYNC_SCOPE_PORT || item.index != port) begin
+        tb_fail($sformatf("resync %0d of scope %0d index %0d, expected port %0d", e, item.scope,
+                          item.index, port));
+      end
+      if (item.slot < fault_slots[e] || item.slot > fault_slots[e] + 1) begin
+        tb_fail($sformatf("resync broadcast in slot %0d for a bad credit in slot %0d", item.slot,
+                          fault_slots[e]));
+      end
+    end
+
+    // every event raised since the log filled is lost and counted
+    log_state(count, overflow);
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, lost);
+    fault_counter(AKM_FAULT_CREDIT_PARITY, parity);
+    expect_value("log entries while the log is full", count, AKM_LOG_ENTRIES);
+    $display("tb: %0d events lost on the way and %0d at the full log, %0d of %0d bad credit events reached the fault manager",
+             lost - lost_before, overflow - overflow_before, parity - parity_before,
+             fault_slots.size());
+    bad_credits = fault_slots.size();
+    expect_at_least("events lost since the log filled", lost - lost_before + overflow -
+                    overflow_before, busy_cells + bad_credits);
+    if (lost - lost_before + overflow - overflow_before > busy_cells + 2 * bad_credits) begin
+      tb_fail("more events lost than the discards, the bad credits and the resyncs raised");
+    end
+    read_entries(count, after);
+    foreach (after[e]) begin
+      if (after[e].slot != held[e].slot || after[e].code != held[e].code ||
+          after[e].location != held[e].location || after[e].detail != held[e].detail) begin
+        tb_fail($sformatf("log entry %0d changed while the log was full", e));
+        break;
+      end
+    end
+
+    // every pair holds 8 credits less its cells in the OM, which the stalled port keeps
+    for (int i = 0; i < K; i++) begin
+      voq_counter(i, AKM_VOQ_CREDITS, voq, value);
+      expect_value($sformatf("IM %0d credits for port %0d after the resync", i, port), value,
+                   OmCellsPerPair - resync_cells(i) + (i == 0 ? EgressReadAhead : 0));
+      voq_counter(i, AKM_VOQ_OCCUPANCY, voq, value);
+      expect_value($sformatf("IM %0d cells waiting for port %0d", i, port), value, 0);
+    end
+
+    // the port runs again, its first two cells from IM 0, and carries more than its credits
+    fabric.sink_control[port].mode = ReadyAlways;
+    for (int i = 0; i < K; i++) begin
+      for (int c = 0; c < 2 * OmCellsPerPair; c++) send(i * N + c % N, port);
+    end
+    finish(100000);
+    if (order_sources.size() < EgressReadAhead) begin
+      tb_fail("the port sent fewer than two cells after its release");
+    end else begin
+      for (int c = 0; c < EgressReadAhead; c++) begin
+        expect_value($sformatf("IM of cell %0d on the released port", c), order_sources[c] / N, 0);
+      end
+    end
+    expect_value("cells delivered to the port", delivered_to(port),
+                 resync_total() + K * 2 * OmCellsPerPair);
+    expect_value("resync broadcasts in the test", resyncs.size() - resyncs_before, bad_credits);
+    check_frozen();
+    for (int i = 0; i < K; i++) begin
+      voq_counter(i, AKM_VOQ_CREDITS, voq, value);
+      expect_value($sformatf("IM %0d credits for port %0d after the drain", i, port), value,
+                   OmCellsPerPair);
+    end
+    collect_log();
+  endtask
+
+  function automatic int resync_total();
+    int total;
+    total = 0;
+    for (int i = 0; i < K; i++) total += resync_cells(i);
+    return total;
+  endfunction
+
+  // cells a stalled port holds in the OM, and cells left waiting for credits in the IM
+  localparam int HeldCells = 6;
+  localparam int WaitingCells = 4;
+
+  // beats and code words corrected in each cell of the first SECDED round
+  localparam int SbeBeats = 2;
+  localparam int SbeWords = 3;
+
+  // stored bits of an OM buffer bank, flipped in every row through the macro models
+  localparam int OmLaneRows = K * N * OmCellsPerPair / 2;
+  localparam int MacroPairRows = 256;
+  localparam int OmMacroPairs = (OmLaneRows + MacroPairRows - 1) / MacroPairRows;
+
+  int   om_flip_module = -1;
+  int   om_flip_bank = 0;
+  int   om_flip_column = 0;
+  event om_flip_request;
+
+  for (genvar j = 0; j < K; j++) begin : g_om_flip
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      for (genvar pair = 0; pair < OmMacroPairs; pair++) begin : g_pair
+        localparam int PairRows = OmLaneRows - pair * MacroPairRows < MacroPairRows ?
+            OmLaneRows - pair * MacroPairRows : MacroPairRows;
+
+        always @(om_flip_request) begin
+          if (om_flip_module == j && om_flip_bank == b) begin
+            for (int row = 0; row < PairRows; row++) begin
+              fabric.dut.g_om[j].u_output_module.u_cell_buffer.gen_bank[b].u_ram.gen_pair[pair]
+                  .gen_wide[0].gen_macro.u_macro.flip_bit(row, om_flip_column);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // word bit of data bit d of a beat, as the buffer stores it in four (72,64) code words
+  function automatic int word_bit(int data_bit);
+    return data_bit / 64 * 72 + data_bit % 64;
+  endfunction
+
+  // both banks of one beat, so that every stored cell is hit whatever its lane
+  task automatic flip_om_beat(int om, int beat, int data_bit);
+    for (int lane = 0; lane < 2; lane++) begin
+      om_flip_module = om;
+      om_flip_bank = 2 * beat + lane;
+      om_flip_column = word_bit(data_bit);
+      ->om_flip_request;
+      @(posedge clk);
+    end
+    om_flip_module = -1;
+  endtask
+
+  task automatic flip_im_beat(int im, int beat, int data_bit);
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int row = 0; row < ImCellCapacity / 2; row++) begin
+        fabric.dut.u_fault_bfm.flip_im_bit(im, 2 * beat + lane, row, word_bit(data_bit));
+      end
+    end
+  endtask
+
+  task automatic buffer_counter(int space, int index, int item, output int value);
+    logic [31:0] data;
+    ind_read((space << AKM_IND_SPACE_SHIFT) | (index << AKM_IND_MODULE_SHIFT) | item, data);
+    value = int'(data);
+  endtask
+
+  task automatic egress_counter(int port, int item, output int value);
+    logic [31:0] data;
+    ind_read((AKM_SPACE_EGRESS << AKM_IND_SPACE_SHIFT) | (port << AKM_IND_PORT_SHIFT) | item, data);
+    value = int'(data);
+  endtask
+
+  // traffic that leaves one IM and one OM alone
+  bit secded_background = 0;
+
+  task automatic background(int quiet_im, int quiet_om, int load);
+    while (secded_background) begin
+      for (int p = 0; p < P; p++) begin
+        if (p / N != quiet_im && int'($urandom_range(999)) < load) begin
+          int dest;
+          do dest = int'($urandom_range(P - 1)); while (dest / N == quiet_om);
+          send(p, dest);
+        end
+      end
+      wait_slots(1);
+    end
+  endtask
+
+  // the tags of cells of one round still held by the scoreboard
+  function automatic int undelivered(ref int tags[$]);
+    int count;
+    count = 0;
+    foreach (tags[e]) if (scoreboard.records.exists(tags[e])) count++;
+    return count;
+  endfunction
+
+  // SECDED errors in the OM buffer under the cells of a stalled port, and in the IM buffer under
+  // the cells that wait for its credits, while other ports carry traffic
+  task automatic test_secded();
+    int quiet_im;
+    int om;
+    int port;
+    int tags[$];
+    int value;
+    int om_sbe;
+    int om_dbe;
+    int im_dbe;
+    int discarded;
+    int with_tuser;
+    int masking;
+    int poisoned;
+    int lost;
+    require_full_log = 1;
+    quiet_im = K / 2;
+    om = 1;
+    port = om * N + 1;
+    set_sinks(ReadyRandom, 90);
+    secded_background = 1;
+    fork
+      background(quiet_im, om, 400);
+    join_none
+    wait_slots(20);
+
+    // round 0 holds cells for ports N+1 and N+2, whose readers take beats 3 and 2 in the same
+    // cycle, and flips one word of beat 2 and two words of beat 3, so that both readers correct
+    // in one cycle; rounds 1 and 2 flip two bits of beat 0 and of beat 3 under the cells held
+    // for port N+1; no round hits the two cells that a stalled port has read ahead
+    for (int round = 0; round < 3; round++) begin
+      int beat;
+      int ports;
+      beat  = round == 1 ? 0 : 3;
+      ports = round == 0 ? 2 : 1;
+      tags.delete();
+      for (int q = 0; q < ports; q++) begin
+        fabric.sink_control[port+q].mode = ReadyStalled;
+        for (int c = 0; c < HeldCells; c++) begin
+          akm_cell item;
+          int source;
+          source = (quiet_im + 1 + c % (K - 1)) % K * N + (c + q) % N;
+          item = scoreboard.make_cell(source, om, (port + q) % N);
+          scoreboard.queued(item);
+          fabric.source_control[source].pending.push_back(item);
+          tags.push_back(item.tag);
+        end
+      end
+      wait_slots(30);
+      if (round == 0) begin
+        flip_om_beat(om, 2, 9);
+        flip_om_beat(om, 3, 9);
+        flip_om_beat(om, 3, 100);
+      end else begin
+        flip_om_beat(om, beat, 9);
+        flip_om_beat(om, beat, 40);
+      end
+      if (round == 2) foreach (tags[e]) lost_tags[tags[e]] = 1;
+      for (int q = 0; q < ports; q++) fabric.sink_control[port+q].mode = ReadyAlways;
+      wait_slots(30);
+      $display("tb: round %0d, %0d of %0d cells not delivered", round, undelivered(tags),
+               ports * HeldCells);
+      expect_value($sformatf("round %0d cells discarded", round), undelivered(tags),
+                   round == 1 ? HeldCells - EgressReadAhead : 0);
+      foreach (tags[e]) forget(tags[e]);
+    end
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, lost);
+    buffer_counter(AKM_SPACE_OM_BUFFER, om, AKM_BUFFER_SBE, om_sbe);
+    buffer_counter(AKM_SPACE_OM_BUFFER, om, AKM_BUFFER_DBE, om_dbe);
+    expect_value("single-bit errors corrected in OM 1", om_sbe,
+                 2 * SbeWords * (HeldCells - EgressReadAhead));
+    expect_at_least("events lost when two readers of OM 1 corrected in one cycle", lost, 1);
+    expect_value("cells with an uncorrectable word in OM 1", om_dbe,
+                 2 * (HeldCells - EgressReadAhead));
+    egress_counter(port, AKM_EGRESS_BAD_DISCARDED, discarded);
+    egress_counter(port, AKM_EGRESS_SENT_TUSER, with_tuser);
+    expect_value("bad cells discarded at the port", discarded, HeldCells - EgressReadAhead);
+    expect_value("cells sent with tuser at the port", with_tuser, HeldCells - EgressReadAhead);
+    expect_value("cells with tuser seen at the port", bad_arrivals, HeldCells - EgressReadAhead);
+
+    // in round 3 the quiet IM uses up the credits of the stalled port, and the cells left
+    // waiting in its buffer get two bits of beat 0 flipped
+    tags.delete();
+    fabric.sink_control[port].mode = ReadyStalled;
+    for (int c = 0; c < OmCellsPerPair + EgressReadAhead + WaitingCells; c++) begin
+      akm_cell item;
+      item = scoreboard.make_cell(quiet_im * N + c % N, om, port % N);
+      scoreboard.queued(item);
+      fabric.source_control[quiet_im*N+c%N].pending.push_back(item);
+      tags.push_back(item.tag);
+    end
+    wait_slots(40);
+    voq_counter(quiet_im, AKM_VOQ_OCCUPANCY, (port % N) * K + om, value);
+    expect_value("cells waiting for credits in the IM", value, WaitingCells);
+    flip_im_beat(quiet_im, 0, 17);
+    flip_im_beat(quiet_im, 0, 18);
+    fabric.sink_control[port].mode = ReadyAlways;
+    wait_slots(40);
+    expect_value("round 3 cells discarded", undelivered(tags), WaitingCells);
+    foreach (tags[e]) forget(tags[e]);
+    buffer_counter(AKM_SPACE_IM_BUFFER, quiet_im, AKM_BUFFER_DBE, im_dbe);
+    expect_value($sformatf("cells with an uncorrectable word in IM %0d", quiet_im), im_dbe,
+                 WaitingCells);
+    egress_counter(port, AKM_EGRESS_BAD_DISCARDED, discarded);
+    expect_value("bad cells discarded at the port", discarded,
+                 HeldCells - EgressReadAhead + WaitingCells);
+
+    secded_background = 0;
+    wait fork;
+    drain(100000);
+    scoreboard.final_check();
+    for (int r = 0; r < M; r++) begin
+      mask_count(r, masking);
+      expect_value($sformatf("masking count of CM %0d", r), masking, 0);
+    end
+    buffer_counter(AKM_SPACE_OM_BUFFER, om, AKM_BUFFER_SBE, value);
+    expect_value("single-bit errors corrected in OM 1 at the end", value, om_sbe);
+    collect_log();
+    expect_value("EvBufferSbe entries and events lost", logged(AKM_EV_BUFFER_SBE) + lost,
+                 2 * SbeBeats * (HeldCells - EgressReadAhead));
+    fault_counter(AKM_FAULT_EVENT_OVERFLOW, value);
+    expect_value("events lost in the test", value, lost);
+    expect_value("EvBufferDbe entries", logged(AKM_EV_BUFFER_DBE),
+                 2 * (HeldCells - EgressReadAhead) + WaitingCells);
+    poisoned = 0;
+    for (int r = 0; r < M; r++) poisoned += logged(AKM_EV_LINK_POISON, r * 8 + om);
+    expect_value("EvLinkPoison entries at the links into OM 1", poisoned, WaitingCells);
+    expect_value("EvEgressBadCell entries", logged(AKM_EV_EGRESS_BAD_CELL, port),
+                 2 * (HeldCells - EgressReadAhead) + WaitingCells);
+  endtask
+
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
     cell_t        data;
@@ -1752,17 +2176,15 @@ module tb_faults
     end
   endtask
 
-  string  test_name;
-  longint max_cycles;
+  string test_name;
 
   initial begin
     int errors;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "grant_last_cell";
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1_000_000;
-    rst_n = 1'b0;
+    test_name = fabric.requested_test();
+    rst_n <= 1'b0;
     check_crc_vectors();
     wait_cycles(8);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     wait_cycles(ResetSyncStages + 2);
     $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     case (test_name)
@@ -1784,28 +2206,14 @@ module tb_faults
       "c1_bad_grants":   test_c1_bad_grants();
       "c2_unexpected":   test_c2_unexpected();
       "sram_sbe":        test_sram_sbe();
+      "resync_lost_event": test_resync_lost_event();
+      "secded":          test_secded();
       default:           tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("tb: %0d cycles simulated, %0d faults injected", cycle,
              fabric.dut.u_fault_bfm.records.size());
-    if (errors == 0) begin
-      $display("TEST PASSED: %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
-    end else begin
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, %0d errors", test_name, N, M, K,
-               Scheme, errors);
-    end
-    $finish;
-  end
-
-  // hung test
-  always @(posedge clk) begin
-    if (cycle > max_cycles) begin
-      $error("tb: watchdog at %0d cycles", max_cycles);
-      $display("TEST FAILED: %s N=%0d M=%0d K=%0d Scheme=%0d, cycle watchdog", test_name, N, M, K,
-               Scheme);
-      $finish;
-    end
+    fabric.report_verdict(errors);
   end
 
 endmodule
