@@ -1049,6 +1049,189 @@ module tb_fabric
     finish_traffic(400000);
   endtask
 
+  localparam int BackpressureExtraCells = 3;
+
+  // ingress port 0: beats refused outside reset, beats taken, and the hold rule of its source
+  bit                   hold_watch = 0;
+  longint               refused_cycles = 0;
+  longint               taken_beats = 0;
+  bit                   refused_before = 0;
+  logic [BeatWidth-1:0] refused_data;
+  logic                 refused_last;
+
+  always @(negedge clk) begin
+    if (hold_watch && !internal_reset) begin
+      if (refused_before && (!fabric.s_axis_tvalid[0] || fabric.s_axis_tdata[0] !== refused_data ||
+                             fabric.s_axis_tlast[0] !== refused_last)) begin
+        tb_fail("ingress port 0 changed a beat that was not taken");
+      end
+      refused_before = fabric.s_axis_tvalid[0] && !fabric.s_axis_tready[0];
+      if (refused_before) begin
+        refused_cycles++;
+        refused_data = fabric.s_axis_tdata[0];
+        refused_last = fabric.s_axis_tlast[0];
+      end
+      if (fabric.s_axis_tvalid[0] && fabric.s_axis_tready[0]) taken_beats++;
+    end else begin
+      refused_before = 0;
+    end
+  end
+
+  // the egress port of VOQ v of IM 0
+  function automatic int voq_port(int voq);
+    return (voq % K) * N + voq / K;
+  endfunction
+
+  // one-after-another fill of IM 0 from port 0, planned from the admission rules alone. Each
+  // cell of the port is checked after its previous cell has taken its row, so with no reads the
+  // lanes stay balanced. A cell waits while either lane has no free row, and is otherwise dropped
+  // once its VOQ holds as many cells as the fuller lane has free rows. When the previous cell
+  // starts in the cycle of the check, the registered free row count is one short, so a cell is
+  // planned for admission only at two or more below it (or into an empty VOQ) and for a drop only
+  // at or above it.
+  int plan_voq  [$];
+  bit plan_admit[$];
+  int plan_held [];
+
+  function automatic int fuller_lane_rows(int held);
+    return ImCellCapacity / 2 - held / 2;
+  endfunction
+
+  function automatic int emptier_lane_rows(int held);
+    return ImCellCapacity / 2 - (held + 1) / 2;
+  endfunction
+
+  function automatic int plan_fill();
+    int held;
+    int voq;
+    held = 0;
+    plan_voq.delete();
+    plan_admit.delete();
+    plan_held = new[P];
+    foreach (plan_held[v]) plan_held[v] = 0;
+    for (voq = 0; voq < P && emptier_lane_rows(held) > 0; voq++) begin
+      while (emptier_lane_rows(held) > 0 &&
+             (plan_held[voq] <= fuller_lane_rows(held) - 2 || plan_held[voq] == 0)) begin
+        plan_voq.push_back(voq);
+        plan_admit.push_back(1);
+        plan_held[voq]++;
+        held++;
+      end
+      if (voq > 0 && emptier_lane_rows(held) > 0 && plan_held[voq-1] >= fuller_lane_rows(held)) begin
+        plan_voq.push_back(voq - 1);
+        plan_admit.push_back(0);
+      end
+    end
+    return emptier_lane_rows(held) > 0 ? -1 : voq;
+  endfunction
+
+  // IM 0 filled one VOQ after another until a lane has no free row, so that port 0 is refused
+  // beats. The credits of IM 0 are used up first, so the fill stays in its buffer.
+  task automatic test_ingress_backpressure();
+    logic   [31:0] value;
+    int            first_free;
+    int            planned_drops;
+    int            planned_admits;
+    int            port0_before;
+    int            port0_cells;
+    int            mismatches;
+    int            free_rows      [2];
+    longint        start;
+
+    scoreboard.allow_limit_drops = 1;
+    reg_write(AKM_VOQ_LIMIT, AKM_VOQ_LIMIT_MASK);
+    set_sinks(ReadyStalled, 0);
+
+    // every VOQ of IM 0 spends its credits, 8 into the OM and 2 read ahead by the stalled port
+    for (int c = 0; c < (OmCellsPerPair + EgressReadAhead) * P / N; c++) begin
+      for (int h = 0; h < N; h++) send_to(h, (c * N + h) % P);
+    end
+    start = cycle;
+    while (!sources_idle() && cycle - start < 100000) wait_cycles(SlotCycles);
+    wait_cycles(200 * SlotCycles);
+    mismatches = 0;
+    for (int v = 0; v < P; v++) begin
+      ind_read(voq_address(0, AKM_VOQ_OCCUPANCY, v), value);
+      if (value != 0) mismatches++;
+      ind_read(voq_address(0, AKM_VOQ_CREDITS, v), value);
+      if (value != 0) mismatches++;
+    end
+    if (mismatches != 0) begin
+      tb_fail($sformatf("%0d occupancy or credit counts of IM 0 not zero after the credits were spent",
+                        mismatches));
+    end
+    ind_read(ingress_address(0, AKM_INGRESS_ACCEPTED), value);
+    port0_before = int'(value);
+    expect_cells("port 0 admissions while the credits were spent", port0_before,
+                 (OmCellsPerPair + EgressReadAhead) * P / N);
+
+    // the planned fill, then cells for empty VOQs that must wait in staging
+    first_free = plan_fill();
+    if (first_free < 0 || first_free + BackpressureExtraCells > P) begin
+      tb_fail("the admission rules leave no lane empty with the VOQs of one IM");
+      return;
+    end
+    planned_drops = 0;
+    foreach (plan_admit[s]) planned_drops += !plan_admit[s];
+    planned_admits = plan_voq.size() - planned_drops;
+    $display("tb: fill planned over %0d VOQs, %0d cells admitted and %0d dropped", first_free,
+             planned_admits, planned_drops);
+    refused_cycles = 0;
+    taken_beats = 0;
+    hold_watch = 1;
+    foreach (plan_voq[s]) send_to(0, voq_port(plan_voq[s]));
+    for (int e = 0; e < BackpressureExtraCells; e++) send_to(0, voq_port(first_free + e));
+    port0_cells = plan_voq.size() + BackpressureExtraCells;
+
+    start = cycle;
+    while ((fabric.source_control[0].pending.size() > 0 || refused_cycles < 50 * SlotCycles) &&
+           cycle - start < port0_cells * SlotCycles * 2) begin
+      wait_cycles(SlotCycles);
+    end
+    $display("tb: port 0 refused a beat in %0d cycles, %0d cells waiting in staging",
+             refused_cycles, scoreboard.pending[0].size());
+    if (refused_cycles == 0) tb_fail("s_axis_tready of port 0 never low with the lanes used up");
+    expect_cells("cells of port 0 waiting in staging", scoreboard.pending[0].size(),
+                 BackpressureExtraCells - 1);
+    for (int lane = 0; lane < 2; lane++) begin
+      free_rows[lane] =
+          int'(fabric.dut.g_im[0].u_input_module.u_cell_buffer.u_checker.model_free[lane]);
+    end
+    $display("tb: IM 0 lanes have %0d and %0d free rows", free_rows[0], free_rows[1]);
+    if (free_rows[0] + free_rows[1] != ImCellCapacity - planned_admits ||
+        (free_rows[0] != 0 && free_rows[1] != 0)) begin
+      tb_fail($sformatf("IM 0 lanes have %0d and %0d free rows, planned one lane full and %0d rows",
+                        free_rows[0], free_rows[1], ImCellCapacity - planned_admits));
+    end
+
+    // each VOQ holds what the plan admitted
+    mismatches = 0;
+    for (int v = 0; v < P; v++) begin
+      ind_read(voq_address(0, AKM_VOQ_OCCUPANCY, v), value);
+      if (int'(value) != plan_held[v]) begin
+        tb_fail($sformatf("IM 0 VOQ %0d holds %0d cells, planned %0d", v, value, plan_held[v]));
+        mismatches++;
+      end
+    end
+    $display("tb: %0d VOQ occupancies of IM 0 compared with the plan, %0d mismatches", P,
+             mismatches);
+    ind_read(ingress_address(0, AKM_INGRESS_ACCEPTED), value);
+    expect_cells("port 0 admissions during the fill", int'(value) - port0_before, planned_admits);
+    ind_read(ingress_address(0, AKM_INGRESS_LIMIT_DROPS), value);
+    expect_cells("port 0 limit drops during the fill", int'(value), planned_drops);
+
+    // released, the staged cells are admitted into their empty VOQs and everything leaves
+    set_sinks(ReadyAlways, 100);
+    finish_traffic(400000);
+    hold_watch = 0;
+    ind_read(ingress_address(0, AKM_INGRESS_ACCEPTED), value);
+    expect_cells("port 0 admissions after the release", int'(value) - port0_before,
+                 planned_admits + BackpressureExtraCells);
+    ind_read(ingress_address(0, AKM_INGRESS_LIMIT_DROPS), value);
+    expect_cells("port 0 limit drops after the release", int'(value), planned_drops);
+    expect_cells("beats taken on port 0", int'(taken_beats), port0_cells * CellBeats);
+  endtask
+
   // crc routine against the generated reference cells
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
@@ -1107,6 +1290,7 @@ module tb_fabric
       "iterations": test_iterations(slots ? slots : 150);
       "ingress_full": test_ingress_full();
       "om_full":    test_om_full(slots ? slots : 300);
+      "ingress_backpressure": test_ingress_backpressure();
       default:      tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
