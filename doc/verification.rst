@@ -710,6 +710,18 @@ Tests
        checker, the stalled ports send nothing while stalled, the other
        ports receive every cell offered to them less 2 per port, and all
        checks hold, VOQ limit drops allowed.
+   * - ``ingress_backpressure``
+     - ``VOQ_LIMIT`` at 1023 and every egress port stalled. Each VOQ of IM 0
+       first spends its credits with 10 cells. Port 0 then fills the VOQs of
+       IM 0 one after another, as planned by the testbench from the admission
+       rules, and sends each filled VOQ one more cell once the next VOQ has
+       blocked it. The plan ends when a lane has no free row, and three cells
+       for empty VOQs follow. The egress ports are then released.
+     - ``s_axis_tready`` of port 0 falls with two cells waiting in staging,
+       and the source holds every beat not taken. One lane is full, the
+       occupancy of every VOQ and the admission and VOQ limit counters of
+       port 0 equal the plan, the waiting cells are admitted after the
+       release, every beat offered is taken once, and all checks hold.
 
 The random initial state is tested by running ``uniform`` with
 ``--two-state=random:7 --two-state-module akm_fabric``.
@@ -787,6 +799,12 @@ elaborate.
        running ports were served, with 8 and 3 free rows at the least. No
        lane became full.
      - 238 s
+   * - ``ingress_backpressure``, ``N = M = K = 8``, CRRD, 2,048-cell IM
+       buffers
+     - passed, IM 0 held 2,047 cells in 19 VOQs with lanes of 0 and 1 free
+       rows, port 0 dropped 17 cells at the limit and was refused a beat in
+       407 cycles, and 2,690 cells were delivered after the release
+     - 203 s, run alone
    * - ``throughput``, ``N = M = K = 8``, CRRD, two pointer sets and
        2,048-cell IM buffers
      - passed, 94.47% of slot capacity (1,209,157 cells)
@@ -1392,23 +1410,20 @@ schedule checker in a run of that row with its own seed.
        ``tready`` high in 90% of cycles, ``top_ingress_full`` (every port
        stalled) and ``fault_resync_lost_event``.
    * - ingress backpressure
-     - Only during reset, in ``top_reset``, which offers a cell while
-       ``s_axis_tready`` is still low after ``rst_n`` rises. No row refuses
-       an ingress beat outside reset. A VOQ is
-       blocked, and its cells dropped, once it holds as many cells as the
-       fuller lane has free unreserved rows, so an ingress port can be
-       refused only once a lane has no unreserved row left. When the VOQs of
-       an IM fill together, as in ``top_ingress_full`` and ``top_fill``, they
-       stop near ``Capacity * Q / (Q + 2)`` for ``Q`` VOQs. When they fill
-       one after another, each takes the free rows of the fuller lane, so
-       the free rows shrink by about a third per VOQ. A probe run at 16
-       ports, with every egress port stalled and the credits of IM 0 used
-       up first, filled the 16 VOQs of IM 0 one after another. It ended
-       with 2,046 cells held, one free row per lane, every VOQ blocked and
-       no beat refused, because a lane can be used up only by a VOQ that is
-       empty when one row is left. At 64 ports the same fill over 64 VOQs
-       should use up a lane and drive this cover point. No row does so, and
-       no such run was made.
+     - ``top_ingress_backpressure`` outside reset, and ``top_reset``, which
+       offers a cell while ``s_axis_tready`` is still low after ``rst_n``
+       rises. A VOQ is blocked, and its cells dropped, once it holds as many
+       cells as the fuller lane has free unreserved rows, so an ingress port
+       can be refused only once a lane has no unreserved row left. When the
+       VOQs of an IM fill together, as in ``top_ingress_full`` and
+       ``top_fill``, they stop near ``Capacity * Q / (Q + 2)`` for ``Q``
+       VOQs. When they fill one after another, each takes the free rows of
+       the fuller lane, so the free rows shrink by about a third per VOQ. A
+       lane is used up only by a VOQ that is empty when one row per lane is
+       left. ``top_ingress_backpressure`` reaches that point with 18 VOQs of
+       IM 0 in use, and its 19th VOQ fills a lane. A probe run at 16 ports
+       ended with 2,046 cells held, one free row per lane, every VOQ blocked
+       and no beat refused, because all 16 VOQs already held cells.
 
 Formal proofs
 -------------
