@@ -804,7 +804,7 @@ elaborate.
      - passed, IM 0 held 2,047 cells in 19 VOQs with lanes of 0 and 1 free
        rows, port 0 dropped 17 cells at the limit and was refused a beat in
        407 cycles, and 2,690 cells were delivered after the release
-     - 203 s, run alone
+     - 203 s and 261 s, each run alone, in 2.5 GB
    * - ``throughput``, ``N = M = K = 8``, CRRD, two pointer sets and
        2,048-cell IM buffers
      - passed, 94.47% of slot capacity (1,209,157 cells)
