@@ -1117,7 +1117,8 @@ module tb_fabric
         plan_held[voq]++;
         held++;
       end
-      if (voq > 0 && emptier_lane_rows(held) > 0 && plan_held[voq-1] >= fuller_lane_rows(held)) begin
+      if (voq > 0 && emptier_lane_rows(held) > 0 &&
+          plan_held[voq-1] >= fuller_lane_rows(held)) begin
         plan_voq.push_back(voq - 1);
         plan_admit.push_back(0);
       end
@@ -1157,8 +1158,9 @@ module tb_fabric
       if (value != 0) mismatches++;
     end
     if (mismatches != 0) begin
-      tb_fail($sformatf("%0d occupancy or credit counts of IM 0 not zero after the credits were spent",
-                        mismatches));
+      tb_fail($sformatf(
+              "%0d occupancy or credit counts of IM 0 not zero after the credits were spent",
+              mismatches));
     end
     ind_read(ingress_address(0, AKM_INGRESS_ACCEPTED), value);
     port0_before = int'(value);
