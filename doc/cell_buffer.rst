@@ -167,8 +167,8 @@ cell that has not started. It may reserve its next cell in the cycle in which
 the previous one starts.
 
 ``reserve_ready`` is computed at the end of each cycle from the number of
-unreserved rows ``U`` of the fuller lane after that cycle's reserves, starts
-and frees:
+unreserved rows ``U`` of the fuller lane (the lane with fewer unreserved rows)
+after that cycle's reserves, starts and frees:
 
 * ``U >= Writers``: offered to every writer.
 * ``1 <= U < Writers``: offered to one writer, chosen by a pointer that

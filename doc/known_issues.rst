@@ -98,11 +98,6 @@ Not built or not run
   full IM lane is reached at the top level only by
   ``top_ingress_backpressure``, which fills the VOQs of one IM one after
   another from a single port.
-* The cell buffer document offers a reservation while the fuller lane has an
-  unreserved row, but the interface admits a cell only while each lane has
-  one. With lanes of 0 and 1 free rows, ``top_ingress_backpressure`` sees
-  port 0 hold its cell in staging, neither admitted nor dropped, as the
-  interface states. The cell buffer document should state the same rule.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
   The layout build uses 512 cells per IM.
 * ``fault_resync_lost_event`` loses its two bad credit events at a full
