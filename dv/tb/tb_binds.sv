@@ -13,3 +13,13 @@ bind akm_fabric akm_fabric_checker #(
     .M(M),
     .K(K)
 ) u_fabric_checker (.*);
+
+bind akm_input_module akm_voq_order_checker #(
+    .Modules(Modules),
+    .Ports  (Ports),
+    .Links  (Links)
+) u_voq_order_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .s_axis_tdata(s_axis_tdata)
+);
