@@ -294,7 +294,9 @@ module akm_voq_order_formal
   end
 
   // The port writes the admitted cell at its next beat-0 cycle into its VOQ.
-  // The entry tasks prove this on a lone ingress port.
+  // The entry tasks prove this on a lone ingress port. The allocation of the
+  // started cell is assumed from the cell buffer proof, because without it
+  // this task stalls at 43 cycles.
   for (genvar p = 0; p < Ports; p++) begin : g_write
     logic                write_start;
     logic [VoqWidth-1:0] write_voq;
@@ -310,7 +312,7 @@ module akm_voq_order_formal
     always_comb begin
       for (int m = 0; m < Marks; m++) begin
         write_expected[m] = !(enter_now[m] && int'(mark_port[m]) == p)
-            || (write_start && write_voq == mark_voq[m] && write_mark[m]);
+            || (write_start && write_voq == mark_voq[m] && write_mark[m] && alloc_ok);
         write_taken[m] = !(write_start && write_mark[m])
             || (enter_now[m] && int'(mark_port[m]) == p);
       end
