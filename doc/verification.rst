@@ -1607,6 +1607,12 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
      - 62 to 137 s and 3 min 25 s to 4 min 52 s
    * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
      - 7 to 27 s each
+   * - ``voq_order`` ``port0_entry``, ``port1_entry``, ``port1_cover``
+     - 33 to 36 s each
+   * - ``voq_order`` ``crrd_order``
+     - 8 min 24 s (4 min 3 s of processor time)
+   * - ``voq_order`` ``crrd_cover``
+     - 8 min 34 s (5 min 28 s of processor time)
 
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as its longest task (``crrd_og_bmc`` of
@@ -1614,10 +1620,113 @@ the VOQ manager or ``im_bmc`` of the cell buffer) when cores are free. The
 whole target, which starts 22 tasks at once, was not run. Every file was
 run with at most two tasks at a time, and every task passed.
 
-Per-VOQ order from admission to dispatch has no single proof, and the
-credit invariant with the IM side and resynchronization has none. In
-simulation the end-to-end scoreboard checks order, and the fabric checker
-checks the credit invariant of every pair outside a resynchronization.
+The credit invariant with the IM side and resynchronization has no proof.
+In simulation the fabric checker checks it for every pair outside a
+resynchronization.
+
+Per-VOQ order proof
+~~~~~~~~~~~~~~~~~~~
+
+``akm_voq_order`` follows two cells of one VOQ from their admission by an
+ingress port to their read by a link reader at beat 0. Its order task takes
+a whole ``akm_input_module`` at ``Modules = Ports = Links = 2`` with CRRD and
+``BufferCapacity = 4``, the smallest capacity that the cell buffer accepts.
+The ingress ports, the VOQ manager, the dispatch matcher and the cell buffer
+are the RTL, and the SRAM and register file wrappers are flops at this size.
+
+The two cells are marked by bits 0 and 1 of header byte 2 (the low bits of
+the sequence number) in their first beat. No other beat of any cell carries
+either bit, no cell carries both, each mark is admitted at most once, and
+both marked cells are admitted to one VOQ. Which cells are marked, and when,
+is left free. The design never looks at these bits, so the two marked cells
+stand for any two cells of one VOQ. The wrappers copy the marks of the first
+beat that a port stores in each staging slot, and an admission takes the
+marks of the slot that the port admits. The specification orders the cells
+of one VOQ by the start of their buffer writes, which is the first cycle
+after the admission whose slot cycle is the port's phase. The wrappers
+compute that cycle themselves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - property
+     - engine and depth
+     - result
+   * - ``port0_entry``, ``port1_entry``: one ``akm_ingress_port`` of
+       phase 0 or 1, with ``reserve_ready`` and ``blocked`` free
+     - In the cycle that the wrapper computes, the port of an admitted
+       marked cell starts its buffer write, for the admitted VOQ, and the
+       first beat on the write port carries the mark. A write that carries
+       a mark starts in no other cycle, and a marked cell is not admitted
+       while the other one waits for its write.
+     - ``abc pdr``, unbounded
+     - proved
+   * - ``crrd_order``: the input module
+     - The entry properties are assumed for both ports, and so is the
+       allocation of a buffer cell at the write of a marked cell, which the
+       cell buffer proof asserts. The buffer cell that is allocated at the
+       write of a marked cell is read once, by a reader
+       at beat 0, for the marked VOQ. When it is read, the other marked cell
+       has already been read if it entered the VOQ first. Until it is freed
+       the buffer cell is not allocated again, and between its free and its
+       next allocation it is not read.
+     - ``abc bmc3``, 48 cycles (6 slots) from reset
+     - passed to depth 48
+   * - ``port1_cover``, ``crrd_cover``
+     - A marked cell is written after the other was written. The second
+       marked cell is read after the first, and the first is read after the
+       second when the second entered first from the other ingress port.
+     - ``smtbmc yices``, 32 and 48 cycles
+     - reached at steps 18 and 42
+
+The environment keeps to the interface rules. Ingress beats are free. The
+CRC and header parity outcomes of the ingress ports are cut to free values
+(``cutpoint``), which lets any cell be discarded or admitted and removes the
+CRC logic from the model. A grant comes only in cycle 4 of a slot, with good
+parity, on a link that sent a request in that slot, and names the requested
+module. Credit messages have good parity, and a credit return never lifts a
+VOQ above 8 credits. Replies, CM mask updates and resynchronization requests
+are free. The register fields of the control word hold their value after
+reset. Reset is applied once, at the start, and no register request is made.
+A port behaves the same for any ``reserve_ready`` and ``blocked``, so the
+entry properties proved on a lone port hold inside the input module, where
+the order task assumes them.
+
+The cover task reaches the second read of a marked cell at step 42, one
+slot after the first, so the 48 cycles of the order task hold admission,
+phase 1, phase 2 and the reads of both cells. Each task ran once, alone
+or beside one other job of this proof, while the load average of the
+machine was between 35 and 75, so its time in the run-time table is high.
+In one task, the entry and order properties together slowed the solver
+sharply from the first frames in which a marked cell can be written, and an
+entry check inside the input module that also asserted the allocation of the
+written cell reached only 43 cycles in 8.5 minutes. Without the allocation
+assumption the order task stalled at 43 cycles as well. The allocation of a
+started cell is therefore taken from the cell buffer proof, which is bounded
+to 32 cycles at its own size, and the data path from the buffer to the link
+is left to simulation. CMSD and CRRD-OG are not run. An
+unbounded run of the input module with ``abc pdr``, on an early form of the
+wrapper without the grant and credit rules, was still open at frame 19 after
+about 5 minutes and was stopped. Order shows that no cell is lost while a
+later cell of its VOQ is read. The loss of the last cell of a VOQ needs a
+fairness assumption and is not proved.
+
+``akm_voq_order_checker`` (``dv/bind``) is bound into every
+``akm_input_module`` of ``tb_fabric`` and ``tb_faults``. It keeps, for every
+ingress port, the first beat of each staged cell and of the admitted cell,
+and asserts that the port admits one cell at a time (``a_admit_single``),
+writes it at its next beat-0 cycle (``a_write_at_phase``), writes only an
+admitted cell (``a_write_admitted``), and writes the admitted first beat to
+the admitted VOQ (``a_write_cell``). It queues the first beat of every
+written cell on its VOQ and asserts that each cell leaving on a link names a
+VOQ that holds a cell (``a_dispatch_known``) and equals the head of that VOQ
+(``a_dispatch_in_order``), which the checker then removes. Reset empties every
+queue, because a reset drops every cell. A cell whose first beat is
+poisoned is removed without the compare. Cells that a masked CM loses are
+lost after they leave the IM, so masking does not touch the property.
+``c_second_in_order`` covers a VOQ that sends a cell in order after an earlier
+one.
 
 Fault tests
 -----------
