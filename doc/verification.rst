@@ -1530,6 +1530,14 @@ catch the change.
    * - ``voq_manager`` ``crrd_og_bmc``
      - ``cells_one`` compares with ``>=`` instead of ``>``
      - a read of a VOQ without an unread cell after an open grant, step 25
+   * - ``voq_order`` ``port0_entry``
+     - the ingress port writes with the VOQ of its next candidate
+       (``candidate_voq``) instead of the admitted one (``pending_voq``)
+     - a marked cell written for another VOQ, step 17
+   * - ``voq_order`` ``crrd_order``
+     - an enqueue to a non-empty buffer queue also replaces its head
+     - a marked cell read while the one that entered first is queued,
+       step 34
 
 At width 64, yices returned a counterexample to the arbiter proof that cannot
 occur: in its own trace the carry-chain reference grants two bits (request
@@ -1727,6 +1735,11 @@ poisoned is removed without the compare. Cells that a masked CM loses are
 lost after they leave the IM, so masking does not touch the property.
 ``c_second_in_order`` covers a VOQ that sends a cell in order after an earlier
 one.
+
+With the checker bound, the 27 rows of ``tb_fabric`` and ``tb_faults`` at
+``N = M = K = 4`` and ``N = M = K = 3`` passed. On a copy of the tree with the
+buffer queue change of the planted-fault table, ``a_dispatch_in_order`` fired
+in ``top_uniform_crrd``, beside the cell buffer checker and the scoreboard.
 
 Fault tests
 -----------

@@ -6,8 +6,8 @@ module akm_voq_order_checker
     parameter  int Links   = 8,
     localparam int Queues  = Modules * Ports
 ) (
-    input logic                                clk,
-    input logic                                rst,
+    input logic                            clk,
+    input logic                            rst,
     input logic [Ports-1:0][BeatWidth-1:0] s_axis_tdata
 );
 

@@ -1,11 +1,12 @@
 # Two cells of one VOQ are marked at the ingress. The entry tasks prove on a
 # lone ingress port, unbounded, that an admitted marked cell is written into
 # its VOQ at the port's next beat-0 cycle. The order task takes a whole input
-# module at two modules, ports and links with a 4-cell buffer, assumes that,
-# and proves that each marked cell is read once, from its VOQ, after the
-# marked cell that entered the VOQ before it. It is bounded to 48 cycles
-# (6 slots) from reset, which reaches the second read. The CRC and header
-# parity outcomes are cut to free values.
+# module at two modules, ports and links with a 4-cell buffer, assumes that
+# and the allocation of the written cell, and proves that each marked cell is
+# read once, from its VOQ, after the marked cell that entered the VOQ before
+# it. It is bounded to 48 cycles (6 slots) from reset. The cover task reaches
+# the second read at step 42. The CRC and header parity outcomes are cut to
+# free values.
 [tasks]
 port0_entry entry port0
 port1_entry entry port1

@@ -62,8 +62,11 @@ module akm_voq_order_entry_formal
   end
 
   always_comb begin
-    if (!reset_seen) assume (rst);
-    else assume (!rst);
+    if (!reset_seen) begin
+      assume (rst);
+    end else begin
+      assume (!rst);
+    end
   end
 
   logic [SlotCycleWidth-1:0] slot_cycle;
@@ -74,11 +77,11 @@ module akm_voq_order_entry_formal
   end
 
   // marks of the cells in staging and of the admitted cell
-  logic                 store_first;
-  logic                 store_other;
-  logic [    Marks-1:0] input_mark;
-  logic [1:0][Marks-1:0] staged_mark;
-  logic [    Marks-1:0] admit_mark;
+  logic                        store_first;
+  logic                        store_other;
+  logic [Marks-1:0]            input_mark;
+  logic [      1:0][Marks-1:0] staged_mark;
+  logic [Marks-1:0]            admit_mark;
 
   assign store_first = dut.store_beat && dut.target_beat == '0;
   assign store_other = dut.store_beat && dut.target_beat != '0;
@@ -123,8 +126,8 @@ module akm_voq_order_entry_formal
   end
 
   // the admitted marked cell is written at the next beat-0 cycle of the port
-  logic                write_start;
-  logic [   Marks-1:0] write_mark;
+  logic             write_start;
+  logic [Marks-1:0] write_mark;
 
   assign write_start = buffer_write.valid && buffer_write.first;
   assign write_mark  = {buffer_write.data[MarkSecond], buffer_write.data[MarkFirst]};
@@ -132,7 +135,9 @@ module akm_voq_order_entry_formal
   always_comb begin
     if (reset_seen && !rst) begin
       for (int m = 0; m < Marks; m++) begin
-        if (enter_now[m]) assert (write_start && buffer_write.queue == mark_voq[m] && write_mark[m]);
+        if (enter_now[m]) begin
+          assert (write_start && buffer_write.queue == mark_voq[m] && write_mark[m]);
+        end
         if (write_start && write_mark[m]) assert (enter_now[m]);
         if (admit_mark[m]) assert (!waiting[1-m] || enter_now[1-m]);
       end

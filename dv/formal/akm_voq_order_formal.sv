@@ -9,18 +9,18 @@ module akm_voq_order_formal
     localparam int Queues          = Modules * Ports,
     localparam int QueueIndexWidth = (Queues > 1) ? $clog2(Queues) : 1
 ) (
-    input logic                                       clk,
-    input logic                                       rst_sync,
-    input logic        [  Ports-1:0]                  s_axis_tvalid,
-    input logic        [  Ports-1:0][BeatWidth-1:0]   s_axis_tdata,
-    input logic        [  Ports-1:0]                  s_axis_tlast,
-    input grant_t      [  Links-1:0]                  grant_message,
-    input credit_msg_t [ Queues-1:0]                  credit_message,
-    input ctrl_t                                      ctrl,
-    input logic                                       req_valid,
-    input logic                                       req_write,
-    input logic        [IndAddrWidth-1:0]             req_addr,
-    input logic        [IndDataWidth-1:0]             req_wdata
+    input logic                                          clk,
+    input logic                                          rst_sync,
+    input logic        [       Ports-1:0]                s_axis_tvalid,
+    input logic        [       Ports-1:0][BeatWidth-1:0] s_axis_tdata,
+    input logic        [       Ports-1:0]                s_axis_tlast,
+    input grant_t      [       Links-1:0]                grant_message,
+    input credit_msg_t [      Queues-1:0]                credit_message,
+    input ctrl_t                                         ctrl,
+    input logic                                          req_valid,
+    input logic                                          req_write,
+    input logic        [IndAddrWidth-1:0]                req_addr,
+    input logic        [IndDataWidth-1:0]                req_wdata
 );
 
   // The two marked cells carry these bits of the sequence number in their
@@ -96,8 +96,9 @@ module akm_voq_order_formal
   end
 
   always_comb begin
-    if (!reset_seen) assume (rst_sync);
-    else begin
+    if (!reset_seen) begin
+      assume (rst_sync);
+    end else begin
       assume (!rst_sync);
       assume (!req_valid);
       assume (ctrl.sched_enable == ctrl_start.sched_enable);
@@ -198,13 +199,13 @@ module akm_voq_order_formal
   logic                 free_valid;
   logic [CellWidth-1:0] free_cell;
 
-  assign alloc_ok    = dut.u_cell_buffer.alloc_ok;
-  assign alloc_cell  = dut.u_cell_buffer.alloc_cell;
-  assign read_ok     = dut.u_cell_buffer.read_ok;
-  assign read_cell   = dut.u_cell_buffer.head_cell;
-  assign read_queue  = dut.u_cell_buffer.head_queue;
-  assign free_valid  = dut.u_cell_buffer.free_valid;
-  assign free_cell   = dut.u_cell_buffer.free_cell;
+  assign alloc_ok   = dut.u_cell_buffer.alloc_ok;
+  assign alloc_cell = dut.u_cell_buffer.alloc_cell;
+  assign read_ok    = dut.u_cell_buffer.read_ok;
+  assign read_cell  = dut.u_cell_buffer.head_cell;
+  assign read_queue = dut.u_cell_buffer.head_queue;
+  assign free_valid = dut.u_cell_buffer.free_valid;
+  assign free_cell  = dut.u_cell_buffer.free_cell;
 
   // life of each marked cell, from admission to the free of its buffer cell
   typedef enum logic [2:0] {
@@ -242,9 +243,9 @@ module akm_voq_order_formal
         end
       end
       enter_now[m] = state[m] == MarkAdmitted && slot_cycle == SlotCycleWidth'(mark_port[m]);
-      entered[m] = state[m] inside {MarkQueued, MarkRead, MarkDone, MarkReused};
-      read_now[m] = read_ok && read_cell == mark_cell[m];
-      free_now[m] = free_valid && free_cell == mark_cell[m];
+      entered[m]   = state[m] inside {MarkQueued, MarkRead, MarkDone, MarkReused};
+      read_now[m]  = read_ok && read_cell == mark_cell[m];
+      free_now[m]  = free_valid && free_cell == mark_cell[m];
     end
   end
 
@@ -334,10 +335,14 @@ module akm_voq_order_formal
       for (int m = 0; m < Marks; m++) begin
         if (state[m] == MarkQueued && read_now[m]) begin
           assert (read_queue == mark_voq[m]);
-          if (entered[1-m] && entered_first[1-m]) assert (state[1-m] inside {MarkRead, MarkDone, MarkReused});
+          if (entered[1-m] && entered_first[1-m]) begin
+            assert (state[1-m] inside {MarkRead, MarkDone, MarkReused});
+          end
         end
         if (state[m] inside {MarkRead, MarkDone}) assert (!read_now[m]);
-        if (state[m] inside {MarkQueued, MarkRead}) assert (!(alloc_ok && alloc_cell == mark_cell[m]));
+        if (state[m] inside {MarkQueued, MarkRead}) begin
+          assert (!(alloc_ok && alloc_cell == mark_cell[m]));
+        end
       end
     end
   end
