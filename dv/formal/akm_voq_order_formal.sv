@@ -1,13 +1,12 @@
 module akm_voq_order_formal
   import akm_pkg::*;
 #(
-    parameter  int Modules         = 2,
-    parameter  int Ports           = 2,
-    parameter  int Links           = 2,
-    parameter  int Scheme          = 0,
-    parameter  int BufferCapacity  = 4,
-    localparam int Queues          = Modules * Ports,
-    localparam int QueueIndexWidth = (Queues > 1) ? $clog2(Queues) : 1
+    parameter  int Modules        = 2,
+    parameter  int Ports          = 2,
+    parameter  int Links          = 2,
+    parameter  int Scheme         = 0,
+    parameter  int BufferCapacity = 4,
+    localparam int Queues         = Modules * Ports
 ) (
     input logic                                          clk,
     input logic                                          rst_sync,
