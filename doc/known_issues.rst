@@ -85,10 +85,12 @@ Not built or not run
   never reads an empty VOQ (48 cycles). Per-VOQ order from admission to the
   read by the link reader is bounded to 48 cycles at one CRRD input module,
   with the CRC outcome free, reset only at the start and no register
-  requests. It does not cover the allocation of the written cell, the data
-  path to the link, CMSD or CRRD-OG, or the loss of the last cell of a VOQ.
-  The credit invariant has a proof of the output-module side only. The progress proof of the matcher assumes that
-  every phase-1 match wins phase 2.
+  requests. It assumes the allocation of the written cell and does not cover
+  the data path to the link or the loss of the last cell of a VOQ. Its
+  CRRD-OG form timed out after 43 cycles and is not in the target, and CMSD
+  is not run. The credit invariant has a proof of the output-module side
+  only. The progress proof of the matcher assumes that every phase-1 match
+  wins phase 2.
 * The whole ``make formal`` target, which starts 22 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside

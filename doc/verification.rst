@@ -1616,11 +1616,13 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
    * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
      - 7 to 27 s each
    * - ``voq_order`` ``port0_entry``, ``port1_entry``, ``port1_cover``
-     - 33 to 36 s each
+     - 33 to 47 s each
    * - ``voq_order`` ``crrd_order``
-     - 8 min 24 s (4 min 3 s of processor time)
+     - 8 min 24 s and 9 min 57 s (4 min 3 s and 4 min 14 s of processor
+       time)
    * - ``voq_order`` ``crrd_cover``
-     - 8 min 34 s (5 min 28 s of processor time)
+     - 8 min 34 s and 9 min 59 s (5 min 28 s and 5 min 46 s of processor
+       time)
 
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as its longest task (``crrd_og_bmc`` of
@@ -1673,8 +1675,7 @@ compute that cycle themselves.
    * - ``crrd_order``: the input module
      - The entry properties are assumed for both ports, and so is the
        allocation of a buffer cell at the write of a marked cell, which the
-       cell buffer proof asserts. The buffer cell that is allocated at the
-       write of a marked cell is read once, by a reader
+       cell buffer proof asserts. That buffer cell is read once, by a reader
        at beat 0, for the marked VOQ. When it is read, the other marked cell
        has already been read if it entered the VOQ first. Until it is freed
        the buffer cell is not allocated again, and between its free and its
@@ -1697,23 +1698,26 @@ module. Credit messages have good parity, and a credit return never lifts a
 VOQ above 8 credits. Replies, CM mask updates and resynchronization requests
 are free. The register fields of the control word hold their value after
 reset. Reset is applied once, at the start, and no register request is made.
-A port behaves the same for any ``reserve_ready`` and ``blocked``, so the
-entry properties proved on a lone port hold inside the input module, where
-the order task assumes them.
+The lone port of the entry tasks takes ``reserve_ready`` and ``blocked`` as
+free inputs, which covers every value that the input module can give them,
+so the entry properties hold inside the input module, where the order task
+assumes them.
 
 The cover task reaches the second read of a marked cell at step 42, one
 slot after the first, so the 48 cycles of the order task hold admission,
-phase 1, phase 2 and the reads of both cells. Each task ran once, alone
-or beside one other job of this proof, while the load average of the
-machine was between 35 and 75, so its time in the run-time table is high.
-In one task, the entry and order properties together slowed the solver
+phase 1, phase 2 and the reads of both cells. The tasks ran beside at most
+one other task of this proof, while the load average of the machine was
+between 25 and 75, so their wall times in the run-time table are high and
+their processor times are given as well. In one task, the entry and order properties together slowed the solver
 sharply from the first frames in which a marked cell can be written, and an
 entry check inside the input module that also asserted the allocation of the
 written cell reached only 43 cycles in 8.5 minutes. Without the allocation
-assumption the order task stalled at 43 cycles as well. The allocation of a
-started cell is therefore taken from the cell buffer proof, which is bounded
-to 32 cycles at its own size, and the data path from the buffer to the link
-is left to simulation. CMSD and CRRD-OG are not run. An
+assumption the order task had not passed 43 cycles after 8 minutes. The
+allocation of a started cell is therefore taken from the cell buffer proof,
+which is bounded to 32 cycles at its own size, and the data path from the
+buffer to the link is left to simulation. The same order task with CRRD-OG
+passed 43 cycles (steps 0 to 42) and then reached the 15-minute limit, so
+it is not part of the target. CMSD is not run. An
 unbounded run of the input module with ``abc pdr``, on an early form of the
 wrapper without the grant and credit rules, was still open at frame 19 after
 about 5 minutes and was stopped. Order shows that no cell is lost while a
@@ -1737,7 +1741,8 @@ lost after they leave the IM, so masking does not touch the property.
 one.
 
 With the checker bound, the 27 rows of ``tb_fabric`` and ``tb_faults`` at
-``N = M = K = 4`` and ``N = M = K = 3`` passed. On a copy of the tree with the
+``N = M = K = 4`` and ``N = M = K = 3`` passed, and so did ``top_single_8``
+and ``fault_lost_events_8`` at 64 ports. On a copy of the tree with the
 buffer queue change of the planted-fault table, ``a_dispatch_in_order`` fired
 in ``top_uniform_crrd``, beside the cell buffer checker and the scoreboard.
 
