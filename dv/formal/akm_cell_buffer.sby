@@ -1,24 +1,23 @@
 # The im tasks run the buffer with reservations, the om tasks with the reader
 # skip. Writer phases 7 and 0 against reader phases 0 and 1 pair writer 1 with
 # reader 0, leave writer 0 and reader 1 unpaired, and let a writer start in
-# the cycle in which a reader frees its cell.
+# the cycle in which a reader frees its cell. The prove tasks are unbounded:
+# k-induction closes at depth 4 on the invariants of the wrapper.
 [tasks]
-im_bmc im bmc
+im_prove im prove
 im_cover im cover
-om_bmc om bmc
+om_prove om prove
 om_cover om cover
 
 [options]
 timeout 900
-bmc: mode bmc
+prove: mode prove
+prove: depth 4
 cover: mode cover
-im: depth 32
-om: depth 26
+cover: depth 40
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
-
+smtbmc yices
 [script]
 im: read_slang -D FORMAL --top akm_cell_buffer_formal akm_pkg.sv akm_secded_pkg.sv akm_buf_wr_if.sv akm_buf_rd_if.sv akm_buf_status_if.sv akm_event_if.sv akm_reg_if.sv akm_slot_timer.sv akm_sram_sp.sv akm_regfile.sv akm_secded_enc.sv akm_secded_dec.sv akm_cell_buffer_free_list.sv akm_cell_buffer_lists.sv akm_cell_buffer_read_stage.sv akm_cell_buffer_monitor.sv akm_cell_buffer.sv akm_cell_buffer_formal.sv
 om: read_slang -D FORMAL -G OutputMode=1 -G WriterPhaseOffset=7 --top akm_cell_buffer_formal akm_pkg.sv akm_secded_pkg.sv akm_buf_wr_if.sv akm_buf_rd_if.sv akm_buf_status_if.sv akm_event_if.sv akm_reg_if.sv akm_slot_timer.sv akm_sram_sp.sv akm_regfile.sv akm_secded_enc.sv akm_secded_dec.sv akm_cell_buffer_free_list.sv akm_cell_buffer_lists.sv akm_cell_buffer_read_stage.sv akm_cell_buffer_monitor.sv akm_cell_buffer.sv akm_cell_buffer_formal.sv
