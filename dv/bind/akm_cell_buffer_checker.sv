@@ -8,6 +8,7 @@ module akm_cell_buffer_checker
     parameter  bit OutputMode        = 1'b0,
     parameter  int WriterPhaseOffset = 0,
     parameter  int ReaderPhaseOffset = 0,
+    parameter  int TagWidth          = 1,
     localparam int QueueWidth        = (Queues > 1) ? $clog2(Queues) : 1,
     localparam int RowWidth          = $clog2(Capacity / 2),
     localparam int CellWidth         = RowWidth + 1,
@@ -36,6 +37,7 @@ module akm_cell_buffer_checker
     input logic [  CellWidth-1:0] head_cell,
     input logic                   free_valid,
     input logic [  CellWidth-1:0] free_cell,
+    input logic [   TagWidth-1:0] start_tag,
     // state
     input logic [  FreeWidth-1:0] free_count   [      2],
     input logic [            1:0] free_empty,
@@ -47,6 +49,10 @@ module akm_cell_buffer_checker
     input logic [  CellWidth-1:0] rd_cell_now  [Readers],
     input logic [      Banks-1:0] bank_write,
     input logic [      Banks-1:0] bank_read,
+    input logic [     RowWidth:0] unreserved   [      2],
+    input logic [    Readers-1:0] out_valid,
+    input logic [    Readers-1:0] out_first,
+    input logic [   TagWidth-1:0] out_tag      [Readers],
 
     input logic                    double_alloc,
     input logic                    double_free,
@@ -63,7 +69,19 @@ module akm_cell_buffer_checker
   localparam int CountWidth = $clog2(Capacity + 1);
 
   // reference model
+  typedef enum logic [1:0] {
+    CellFree,
+    CellQueued,
+    CellTransfer
+  } cell_place_e;
+
   logic [CellWidth-1:0] model_queue[Queues][$];
+  logic [TagWidth-1:0] model_tags[Queues][$];
+  cell_place_e model_place[CellSlots];
+  logic [TagWidth-1:0] read_tag[Readers];
+  logic [TagWidth-1:0] read_tag_late[Readers];
+  logic [Readers-1:0] read_first;
+  logic [Readers-1:0] read_first_late;
   logic [CellSlots-1:0] model_owned;
   logic [CountWidth-1:0] model_size[Queues];
   logic [CellWidth-1:0] model_head[Queues];
@@ -96,10 +114,14 @@ module akm_cell_buffer_checker
     if (rst) begin
       for (int queue = 0; queue < Queues; queue++) begin
         model_queue[queue].delete();
+        model_tags[queue].delete();
         model_size[queue] = '0;
         model_head[queue] = '0;
       end
       model_owned    = '0;
+      for (int id = 0; id < CellSlots; id++) model_place[id] = CellFree;
+      read_first      = '0;
+      read_first_late = '0;
       model_reserved = '0;
       model_pending  = '0;
       model_in_cell  = '0;
@@ -107,17 +129,35 @@ module akm_cell_buffer_checker
       model_free[1]  = CountWidth'(RowsPerLane);
       for (int writer = 0; writer < Writers; writer++) beats_left[writer] = 0;
     end else begin
+      // the tag of a dequeued cell comes back with its first beat two cycles later
+      read_first_late = read_first;
+      read_first      = '0;
+      for (int reader = 0; reader < Readers; reader++) begin
+        read_tag_late[reader] = read_tag[reader];
+      end
+
       // dequeue sees the queue before this cycle's enqueue
       if (read_ok && int'(read_queue_model) < Queues
           && model_queue[read_queue_model].size() != 0) begin
+        model_place[model_queue[read_queue_model][0]] = CellTransfer;
+        for (int reader = 0; reader < Readers; reader++) begin
+          if (rd_grant[reader]) begin
+            read_first[reader] = 1'b1;
+            read_tag[reader]   = model_tags[read_queue_model][0];
+          end
+        end
         void'(model_queue[read_queue_model].pop_front());
+        void'(model_tags[read_queue_model].pop_front());
       end
       if (alloc_ok && int'(start_queue_model) < Queues) begin
         model_queue[start_queue_model].push_back(alloc_cell);
+        model_tags[start_queue_model].push_back(start_tag);
+        model_place[alloc_cell] = CellQueued;
         model_owned[alloc_cell] = 1'b1;
         model_free[alloc_cell[RowWidth]]--;
       end
       if (free_valid && model_owned[free_cell]) begin
+        model_place[free_cell] = CellFree;
         model_owned[free_cell] = 1'b0;
         model_free[free_cell[RowWidth]]++;
       end
@@ -194,6 +234,39 @@ module akm_cell_buffer_checker
       else $error("reader %0d granted on empty queue %0d", reader, rd_queue[reader]);
     end
   end
+
+  // every owned cell is in exactly one place: its queue or the reader that moves it
+  for (genvar reader = 0; reader < Readers; reader++) begin : gen_place_check
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && rd_reading[reader] && !rd_at_start[reader]
+        |-> model_place[rd_cell_now[reader]] == CellTransfer)
+    else $error("reader %0d moves cell %0h that is not in transfer", reader, rd_cell_now[reader]);
+
+    for (genvar other = reader + 1; other < Readers; other++) begin : gen_pair
+      assert property (@(posedge clk) disable iff (rst)
+          !rst && rd_active[reader] && rd_active[other]
+          |-> rd_cell_now[reader] != rd_cell_now[other])
+      else $error("readers %0d and %0d move one cell %0h", reader, other, rd_cell_now[reader]);
+    end
+
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && read_first_late[reader] && out_valid[reader] && out_first[reader]
+        |-> out_tag[reader] == read_tag_late[reader])
+    else $error("reader %0d returns tag %0h, expected %0h", reader, out_tag[reader],
+                read_tag_late[reader]);
+
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && read_first_late[reader] |-> out_valid[reader] && out_first[reader])
+    else $error("reader %0d does not start the cell it was granted", reader);
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && free_valid |-> model_place[free_cell] == CellTransfer)
+  else $error("cell %0h freed while not in transfer", free_cell);
+
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && alloc_ok |-> model_place[alloc_cell] == CellFree)
+  else $error("cell %0h allocated while queued or in transfer", alloc_cell);
 
   // fifo order
   assert property (@(posedge clk) disable iff (rst)
@@ -312,6 +385,20 @@ module akm_cell_buffer_checker
           free_count[0],
           free_count[1]
       );
+
+    // rows held by reservations are exactly the free rows that are not offered
+    for (genvar lane = 0; lane < 2; lane++) begin : gen_unreserved
+      assert property (@(posedge clk) disable iff (rst)
+          !rst |-> CountWidth'(unreserved[lane]) + model_reserved == CountWidth'(free_count[lane]))
+      else
+        $error(
+            "lane %0d has %0d unreserved rows, %0d free and %0d reserved",
+            lane,
+            unreserved[lane],
+            free_count[lane],
+            model_reserved
+        );
+    end
 
     for (genvar writer = 0; writer < Writers; writer++) begin : gen_writer_reserve
       assert property (@(posedge clk) disable iff (rst)

@@ -5,7 +5,8 @@ bind akm_cell_buffer akm_cell_buffer_checker #(
     .Capacity(Capacity),
     .OutputMode(OutputMode),
     .WriterPhaseOffset(WriterPhaseOffset),
-    .ReaderPhaseOffset(ReaderPhaseOffset)
+    .ReaderPhaseOffset(ReaderPhaseOffset),
+    .TagWidth(TagWidth)
 ) u_checker (.*);
 
 bind akm_fabric akm_fabric_checker #(
@@ -13,3 +14,12 @@ bind akm_fabric akm_fabric_checker #(
     .M(M),
     .K(K)
 ) u_fabric_checker (.*);
+
+bind akm_fabric akm_credit_pair_checker #(
+    .N(N),
+    .M(M),
+    .K(K)
+) u_credit_pair_checker (
+    .clk(clk),
+    .rst(fault_rst)
+);

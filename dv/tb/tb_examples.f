@@ -3,6 +3,7 @@
 +incdir+dv/tb
 dv/bind/akm_cell_buffer_checker.sv
 dv/bind/akm_central_arbiter_checker.sv
+dv/bind/akm_credit_pair_checker.sv
 dv/bind/akm_credit_return_checker.sv
 dv/bind/akm_crossbar_checker.sv
 dv/bind/akm_csr_checker.sv

@@ -167,7 +167,8 @@ module tb_cell_buffer
       .Capacity         (Capacity),
       .OutputMode       (OutputMode),
       .WriterPhaseOffset(WriterPhaseOffset),
-      .ReaderPhaseOffset(ReaderPhaseOffset)
+      .ReaderPhaseOffset(ReaderPhaseOffset),
+      .TagWidth         (TagWidth)
   ) u_checker (.*);
 
   // test knobs
