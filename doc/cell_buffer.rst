@@ -529,12 +529,15 @@ Bound checker
        .Capacity(Capacity),
        .OutputMode(OutputMode),
        .WriterPhaseOffset(WriterPhaseOffset),
-       .ReaderPhaseOffset(ReaderPhaseOffset)
+       .ReaderPhaseOffset(ReaderPhaseOffset),
+       .TagWidth(TagWidth)
    ) u_checker (.*);
 
 It keeps its own model of the queues, ownership, free rows and reservations and
 asserts, every cycle: at most one access per bank, no read of a cell that is
-not owned, FIFO order in every queue, conservation of cells, no pop of an
-empty free list and no push into a full one, reservations within the free rows
-of each lane, a free row in the lane that a starting writer is forced into,
-and the port rules of Protocol errors.
+not owned, every owned cell either in one queue or in transfer on one reader,
+FIFO order in every queue, the tag of each cell back with its first beat,
+conservation of cells, no pop of an empty free list and no push into a full
+one, unreserved rows of each lane equal to its free rows less the
+reservations held, a free row in the lane that a starting writer is forced
+into, and the port rules of Protocol errors.

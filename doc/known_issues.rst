@@ -80,12 +80,13 @@ Not built or not run
   give no coverage yet, and the test plan's cover points are not written as
   covergroups. A partial run of 24 cell buffer rows gave 95.4% of lines and
   branches of the buffer's files. Coverage is not part of ``make ci``.
-* The proofs are bounded for the cell buffer (input-module mode to 32
-  cycles, output-module mode to 26) and for the check that the VOQ manager
-  never reads an empty VOQ (48 cycles). Per-VOQ order from admission to
-  dispatch has no single proof, and the credit invariant has a proof of the
-  output-module side only. The progress proof of the matcher assumes that
-  every phase-1 match wins phase 2.
+* The proof that the VOQ manager never reads an empty VOQ is bounded (48
+  cycles). Per-VOQ order from admission to dispatch has no single proof. The
+  credit invariant of one pair is proved without resynchronization and with
+  the links, central modules and egress port abstracted, so the invariant
+  after a resynchronization is checked in simulation only. The cell buffer
+  proofs cover cell ids and tags, not beat data. The progress proof of the
+  matcher assumes that every phase-1 match wins phase 2.
 * The whole ``make formal`` target, which starts 22 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
@@ -104,6 +105,16 @@ Not built or not run
 
 Weaknesses
 ----------
+
+* Epochs are 2 bits wide, so an IM can take a stale reply. When four more
+  resynchronizations cover a port after one whose reply has not yet arrived
+  (within about five slots, for example from repeated bad-parity messages on
+  its credit bus), the IM's epoch has wrapped back to the reply's epoch. The
+  IM then applies that reply and unfreezes, ignores the replies of the later
+  snapshots, and loses the credits that those snapshots discard and the
+  credit messages sent between them, so the pair keeps fewer than 8 credits
+  for good. This was found by reading the RTL and has not been reproduced in
+  a test or a proof.
 
 * The error log and its merge path hold the events of one failed CM until
   its mask takes effect. A larger burst loses events before the log (at 64

@@ -1333,28 +1333,29 @@ leaves a cover statement unreached.
        unbounded (the arbiter has no state, so the induction step closes at
        once)
      - proved for every width
-   * - ``akm_cell_buffer``, IM mode (tasks ``im_bmc``, ``im_cover``),
+   * - ``akm_cell_buffer``, IM mode (tasks ``im_prove``, ``im_cover``),
        ``Writers = Readers = 2``, ``Queues = 2``, ``Capacity = 4``,
-       ``TagWidth = 2``, flop banks
-     - Conservation: free rows of both lanes, queued cells and cells in
-       transfer sum to ``Capacity``. Every started cell is allocated. No
-       bank is written and read in one cycle. A reader is granted only a
-       queue that holds a cell, and a request for a queue that holds a cell
-       is served. A tracked cell, chosen freely and held for the whole
-       trace, only moves from free to queued to in transfer and back to
-       free, and its ownership bit is set exactly while it is not free. It
-       leaves its queue at the dequeue count that equals its position at
-       enqueue, the cell dequeued at that count is the tracked cell, and its
-       tag comes back with its first beat two cycles after the read.
-     - ``abc bmc3``, bounded to 32 cycles (4 slots) from reset
-     - passed to depth 32
-   * - ``akm_cell_buffer``, OM mode (tasks ``om_bmc``, ``om_cover``), the
+       ``TagWidth = 2``
+     - Ownership: every cell id is in exactly one place, a free list, one
+       position of one queue or the reader that moves it, and its ownership
+       bit is set exactly while it is not free. Conservation: free rows,
+       queued cells and cells in transfer sum to ``Capacity``, and the
+       unreserved rows of each lane plus the reservations held equal its
+       free rows. FIFO order: every dequeue takes the oldest cell of its
+       queue, every pop the oldest free row, and the tag written with a cell
+       comes back with its first beat. Every started cell is allocated, no
+       bank is written and read in one cycle, and a request for a queue that
+       holds a cell is served.
+     - ``smtbmc yices``, unbounded (k-induction, depth 4)
+     - proved
+   * - ``akm_cell_buffer``, OM mode (tasks ``om_prove``, ``om_cover``), the
        same size with ``WriterPhaseOffset = 7``
-     - The properties of the IM mode, where a request for a queue that holds
-       a cell may be skipped only when a cell starts in the same cycle and
-       the lane that the writer would be forced into has no free row.
-     - ``abc bmc3``, bounded to 26 cycles from reset
-     - passed to depth 26
+     - The properties of the IM mode without reservations, where a request
+       for a queue that holds a cell may be skipped only when a cell starts
+       in the same cycle and the lane that the writer would be forced into
+       has no free row.
+     - ``smtbmc yices``, unbounded (k-induction, depth 4)
+     - proved
    * - ``akm_dispatch_matcher`` with its pointer store, CRRD and CMSD
        (tasks ``crrd_sep``, ``cmsd_sep``), ``Modules = Ports = Links = 2``
      - Pointer-set separation. The wrapper keeps its own slot count and a
@@ -1390,6 +1391,19 @@ leaves a cover statement unreached.
        sees a message carry more than one credit.
      - ``abc pdr``, unbounded (cover 40 cycles)
      - proved
+   * - ``akm_credit_pair``: ``akm_voq_manager`` and ``akm_dispatch_matcher``
+       of IM 0 with ``akm_credit_return`` of OM 0, CRRD and CRRD-OG (tasks
+       ``crrd_prove``, ``crrd_og_prove``, ``crrd_cover``,
+       ``crrd_og_cover``), ``Modules = Links = 2``, ``Ports = 1``, no
+       resynchronization
+     - The credit invariant of the pair (IM 0, egress port 0): credits held,
+       credits in flight and OM occupancy sum to 8 in every cycle. Credits in
+       flight are the VOQ's in-flight count (phase-1 reservations and granted
+       cells not yet read), cells read and not yet counted or found lost by
+       the OM, the OM's pending credits, a message on the credit bus and a
+       message count the IM has taken but not yet added.
+     - ``smtbmc yices``, unbounded (k-induction, depth 10; cover 64 cycles)
+     - proved
    * - ``akm_voq_manager`` with ``akm_dispatch_matcher``, CRRD and
        CRRD-OG (tasks ``crrd_bmc``, ``crrd_og_bmc``, ``crrd_cover``,
        ``crrd_og_cover``), ``Modules = Ports = Links = 2``
@@ -1400,32 +1414,6 @@ leaves a cover statement unreached.
        the last cell of its VOQ and, for CRRD-OG, a taken open grant.
      - ``abc bmc3``, bounded to 48 cycles (6 slots) from reset
      - passed to depth 48
-
-The cell buffer wrapper starts from reset and assumes the port rules of the
-cell buffer description: a cell start only at the writer's beat-0 cycle, 8
-consecutive beats per cell, and a read request only at the reader's beat-0
-cycle. In the IM mode it also assumes a reservation only with
-``reserve_ready`` and at most one held per writer, a cell start only with a
-reservation held, and a read request only for a queue that holds a cell. In
-the OM mode there are no reservations, a read request may name any queue,
-and a cell starts only while fewer than ``Capacity`` cells have started
-without their last beat having left a reader, which is what the pair credits
-guarantee. Reset may be asserted again at any cycle. Beat data, bad marks,
-tags and register requests are free. The data path does not reach any
-property, so the banks and the SECDED logic drop out of the model. The OM
-phases put writers at phases 7 and 0 and readers at 0 and 1, so one writer
-and reader are paired, one of each is unpaired, and a writer can start in
-the cycle in which a reader frees a row.
-
-At this size the first cell can start in slot 1 and is freed late in slot 2,
-so 32 cycles reach the first reuse of a row but not a full buffer turning
-over many times. The OM task is bounded at 26 cycles because the next frame
-alone took about 4 minutes. Within 26 cycles the OM cover task reaches a
-skipped read (step 17), a dequeue of a queue whose next head is still
-pending (step 18), and the free-list handover of both lanes, the bypass
-register and a push to the place being read (by step 24). An unbounded proof
-of the IM wrapper with ``abc pdr`` was still open at frame 19 after about 23
-minutes and was stopped, so it is not part of the target.
 
 The matcher wrapper drives the eligibility, link enables, iteration count,
 phase-2 grants and pointer requests freely. The separation tasks only assume
@@ -1479,7 +1467,10 @@ not hold during one.
 Each proof was shown to fail on a copy of the tree with one line of the RTL
 changed. For the progress tasks the separation assertions were also removed
 from the copy of the wrapper, so that the progress assertion alone had to
-catch the change.
+catch the change. For the k-induction tasks of the cell buffer and the
+credit pair the steps below come from a bounded run (``abc bmc3``) of the
+same wrapper on the copy, since the proof task itself then fails in its
+induction step without a trace from reset.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -1487,20 +1478,33 @@ catch the change.
    * - task
      - change
      - failing property and step
-   * - ``im_bmc``
+   * - ``cell_buffer`` ``im_prove``
      - ``alloc_lane`` takes ``head_lane`` instead of ``~head_lane`` when the
        paired reader reads
      - a bank written and read in one cycle, step 9
-   * - ``om_bmc``
+   * - ``cell_buffer`` ``om_prove``
      - the reader skip removed from ``read_ok``
      - a started cell not allocated, step 17
-   * - ``om_bmc``
+   * - ``cell_buffer`` ``om_prove``
      - every read skipped when a cell starts
      - a request for a queue that holds a cell skipped with a free lane,
        step 9
-   * - ``om_bmc``
+   * - ``cell_buffer`` ``om_prove``
      - ``head_valid`` removed from ``read_ok``
-     - a reader granted an empty queue, step 1
+     - a dequeue of an empty queue and a reader granted an empty queue,
+       step 1
+   * - ``cell_buffer`` ``im_prove``
+     - a free row pushed while its free FIFO is empty is not held in the
+       bypass register
+     - a row allocated twice, and a pop that is not the oldest free row,
+       step 25 (with the helper invariants, the free-list head against the
+       reference fails first, step 17)
+   * - ``cell_buffer`` ``om_prove``
+     - ``pending_queue`` is always queue 0, so a queue dequeued twice in a
+       row can take another queue's next cell
+     - a dequeue that does not take the oldest cell of its queue, step 18
+       (with the helper invariants, the second cell against the reference
+       fails first, step 11)
    * - ``crrd_sep``
      - ``link_moved`` starts from the active set instead of the standby set
      - the standby set differs from its reference, step 17
@@ -1524,6 +1528,12 @@ catch the change.
    * - ``credit_return`` ``prove``
      - a lost cell adds no credit
      - the pair sum differs from 8, step 3
+   * - ``credit_pair`` ``crrd_prove``
+     - a lost phase 2 does not return its credit
+     - the pair sum differs from 8, step 25
+   * - ``credit_pair`` ``crrd_og_prove``
+     - a taken open grant does not take a credit
+     - the pair sum differs from 8, step 25
    * - ``voq_manager`` ``crrd_bmc``
      - eligibility ignores the cells in flight
      - a read of a VOQ without an unread cell, step 41
@@ -1541,12 +1551,14 @@ Each property also has a concurrent form that runs in simulation.
 ``akm_rr_arbiter`` and asserts the five arbiter properties. The arbiter has
 no clock, so the checker samples on every change of its inputs or grant and
 checks the values that had settled before the change.
-``akm_cell_buffer_checker`` asserts conservation, FIFO order against its own
-queue model, the ownership of every allocated, freed and read cell, the
-allocation of every started cell, bank conflicts, grants of empty queues,
-that a request for a queue that holds a cell is served unless the OM
-reader skip applies, and that the events lost in a cycle equal the events
-raised minus the one reported. The returned tag has no concurrent form.
+``akm_cell_buffer_checker`` asserts conservation, FIFO order and the
+returned tag against its own queue model, that every owned cell is queued or
+in transfer on exactly one reader and is allocated only while free and freed
+only from transfer, the unreserved rows of each lane against the free rows
+and the reservations held, the allocation of every started cell, bank
+conflicts, grants of empty queues, that a request for a queue that holds a
+cell is served unless the OM reader skip applies, and that the events lost in
+a cycle equal the events raised minus the one reported.
 ``akm_dispatch_matcher_checker`` asserts the pointer-set separation from its
 own copy of both sets (``a_phase1_set``, ``a_link_pointer_moves``,
 ``a_voq_pointer_moves``, ``a_slave_pointer_moves``), the iteration-0 grant
@@ -1559,7 +1571,8 @@ of each pair as owed until a credit message carries them, folds them into
 the reply at a snapshot, and asserts that the count equals the pending
 credits plus the message on the bus (``a_credits_owed``) and that the pair
 occupancy follows arrivals and frees (``a_occupancy_model``). The whole
-credit invariant, with the IM side, is asserted by the fabric checker.
+credit invariant, with the IM side, is asserted by the fabric checker and by
+``akm_credit_pair_checker`` (see Cell buffer and credit pair proofs).
 ``akm_voq_manager_checker`` counts admissions and reads per VOQ and asserts
 that every read request finds an admitted cell not yet read
 (``a_read_has_cell``).
@@ -1589,12 +1602,10 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
      - time
    * - ``rr_arbiter`` (6 tasks)
      - about 80 s, nearly all at width 64
-   * - ``cell_buffer`` ``im_bmc``
-     - 2 min 35 s to 4 min 23 s
-   * - ``cell_buffer`` ``om_bmc``
-     - 70 to 104 s
+   * - ``cell_buffer`` ``im_prove``, ``om_prove``
+     - 18 s to 2 min 2 s each
    * - ``cell_buffer`` ``im_cover``, ``om_cover``
-     - 12 to 113 s each
+     - 16 s to 1 min 56 s each
    * - ``dispatch_matcher`` ``crrd_sep``, ``cmsd_sep``
      - 7 to 15 s each
    * - ``dispatch_matcher`` ``crrd_prog``, ``cmsd_prog``
@@ -1603,6 +1614,10 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
      - 4 to 78 s
    * - ``credit_return`` ``prove`` and ``cover``
      - 40 to 57 s
+   * - ``credit_pair`` ``crrd_prove``, ``crrd_og_prove``
+     - 8 to 21 s and 33 to 34 s
+   * - ``credit_pair`` ``crrd_cover``, ``crrd_og_cover``
+     - 32 s and 4 min 41 s
    * - ``voq_manager`` ``crrd_bmc``, ``crrd_og_bmc``
      - 62 to 137 s and 3 min 25 s to 4 min 52 s
    * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
@@ -1610,14 +1625,121 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
 
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as its longest task (``crrd_og_bmc`` of
-the VOQ manager or ``im_bmc`` of the cell buffer) when cores are free. The
+the VOQ manager) when cores are free. The
 whole target, which starts 22 tasks at once, was not run. Every file was
 run with at most two tasks at a time, and every task passed.
 
 Per-VOQ order from admission to dispatch has no single proof, and the
-credit invariant with the IM side and resynchronization has none. In
-simulation the end-to-end scoreboard checks order, and the fabric checker
-checks the credit invariant of every pair outside a resynchronization.
+credit invariant across a resynchronization has none. In simulation the
+end-to-end scoreboard checks order, and the fabric checker and the credit
+pair checker check the credit invariant of every pair outside a
+resynchronization.
+
+Cell buffer and credit pair proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cell buffer wrapper (``dv/formal/akm_cell_buffer_formal.sv``) starts from
+reset and assumes the port rules of the cell buffer description: a cell start
+only at the writer's beat-0 cycle, 8 consecutive beats per cell, and a read
+request only at the reader's beat-0 cycle. In the IM mode it also assumes a
+reservation only with ``reserve_ready`` and at most one held per writer, a
+cell start only with a reservation held, and a read request only for a queue
+that holds a cell. In the OM mode there are no reservations, a read request
+may name any queue, and a cell starts only while fewer than ``Capacity``
+cells have started and not been freed, which is what the pair credits
+guarantee. Reset may be asserted again at any cycle. Beat data, bad marks,
+tags and register requests are free. The data path reaches no property, so
+the banks and the SECDED logic drop out of the model, and the proof covers
+cell ids and tags, not beat data. The OM phases put writers at phases 7 and
+0 and readers at 0 and 1, so one writer and reader are paired, one of each is
+unpaired, and a writer can start in the cycle in which a reader frees a row.
+
+The wrapper keeps a reference copy of the list state as plain ordered arrays:
+the cells and tags of every queue and the rows of both free lists, updated
+from the buffer's enqueue, dequeue, pop and push. The properties of the
+table are stated against these arrays. The induction also needs the
+buffer's own state tied to them, and these are asserted as well:
+
+* the non-empty flag, head, second cell and tail of every queue, with the
+  next-pointer read still pending for one cycle after a dequeue;
+* the next pointer of every queued cell but the last, and the tag of every
+  queued cell;
+* for each free list, its count, the rows still given by the fresh-row
+  counter, the write pointer, the rows in the FIFO from the read pointer on,
+  and the head in the bypass register or the read register;
+* a writer and a reader at one beat on different lanes, the reader state
+  clear at beat 0, and no more reservation offers than the smaller lane's
+  unreserved rows.
+
+With these, k-induction closes at depth 4 in both modes, so the proof holds
+for every trace, not only to a depth. At ``Capacity = 4`` an IM queue holds
+at most 3 cells, because an admitted cell needs an unreserved row in each
+lane, so the IM cover task reaches 3 cells in one queue and the OM task 4.
+
+The credit pair wrapper (``dv/formal/akm_credit_pair_formal.sv``) joins RTL
+at both ends of one credit loop. On the IM side it holds ``akm_voq_manager``
+and ``akm_dispatch_matcher`` of IM 0 (with ``akm_voq_phase2``,
+``akm_voq_open_grant``, ``akm_voq_resync`` and the other parts of the VOQ
+manager), at ``Modules = Links = 2`` and ``Ports = 1``. On the OM side it
+holds ``akm_credit_return`` of OM 0, whose credit bus for egress port 0
+feeds the IM directly. The watched pair is (IM 0, egress port 0), which is
+VOQ 0 of IM 0. The following are abstracted:
+
+* the links and central modules: a cell read from VOQ 0 is counted as on its
+  way, and a link may report it arrived or lost in any later cycle;
+* phase-2 grants, with any parity, open bit and module, which are free, so
+  any request may win or lose;
+* the egress port, which may free a cell of either pair while the OM holds
+  one;
+* IM 1, whose pair on egress port 0 is modelled by its credits, cells on
+  the way and cells in the OM, as in the credit return proof;
+* OM 1, whose credit bus is idle;
+* ingress, which admits into a VOQ that is not blocked, and the control
+  word, which is free apart from resynchronization.
+
+No resynchronization is started, since the resync broadcast is held low.
+The property is that the sum of the table equals 8 in every cycle after
+reset. The induction needs the three slot timers equal, the resynchronization
+state idle with equal epochs at both ends, at most one phase-2 request per
+VOQ, and the in-flight count of every VOQ equal to its phase-2 request plus
+a granted cell waiting for its read in cycle 0 of the data slot. With these,
+k-induction closes at depth 10 for CRRD and CRRD-OG. The cover tasks reach a
+lost phase 2 that returns its credit (step 24), a credit message carrying
+more than one credit (step 36), credits reserved, on the link and in the OM
+at once (step 34), and for CRRD-OG a taken open grant.
+
+``akm_credit_pair_checker`` (``dv/bind``) asserts the same sum in
+simulation for every pair of the fabric, from the VOQ manager's credit,
+arrival and in-flight counts, the credit return's pending credits and pair
+occupancy, the message on the credit bus, and its own count per pair of
+cells read and not yet reported arrived or lost by the OM
+(``a_pair_credits``). It is bound to ``akm_fabric`` in ``dv/tb/tb_binds.sv``.
+The sum is not checked while a resynchronization covers the pair: from a
+credit message with bad parity on the port, an unexpected or misaligned cell
+at the OM, or a broadcast that covers the port, until the IM applies a reply
+of its current epoch with no newer freeze staged, and never while the VOQ is
+frozen. A snapshot clears the pair's count of cells on their way, because a
+cell dropped without its notice never arrives. A CM mask needs no exception,
+because the cells on a masked CM are delivered and lost phase-1 matches return
+their credits in the IM. ``a_link_count`` asserts that the OM never reports
+more cells of a pair than were read. At the end of a run the checker prints
+how many pair cycles it checked and how many of those followed a
+resynchronization.
+
+With both changed checkers, the 37 rows of the ``buffer`` group passed, and so
+did the 43 rows of ``tb_fabric``, ``tb_faults``, ``tb_registers``,
+``tb_examples`` and ``tb_admission`` at 16 ports or fewer: the six ``ex_``
+rows, ``top_single_4``, the three ``top_uniform_`` rows,
+``top_uniform_random_init``, ``top_stall``, ``top_errors_4``,
+``top_errors_3``, ``top_reset``, ``top_hotspot``, the seven rows of
+``tb_registers``, the 17 ``fault_`` rows and the three ``mutant_`` rows of
+``tb_admission``. At 64 ports ``top_single_8`` passed. In
+``fault_resync_race`` the credit pair checker made 648,016 pair checks,
+578,872 of them after a resynchronization. On copies of the tree,
+``a_pair_credits`` fired in ``top_uniform_crrd`` when a lost phase 2 did not
+return its credit, and the tag assertion of the buffer checker fired in
+``buffer_om_full_rate`` when every cell was written with tag 0. The other
+64-port rows were not run with the new checkers.
 
 Fault tests
 -----------
