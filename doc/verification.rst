@@ -1392,9 +1392,9 @@ leaves a cover statement unreached.
      - ``abc pdr``, unbounded (cover 40 cycles)
      - proved
    * - ``akm_credit_pair``: ``akm_voq_manager`` and ``akm_dispatch_matcher``
-       of IM 0 with ``akm_credit_return`` of OM 0, CRRD and CRRD-OG (tasks
-       ``crrd_prove``, ``crrd_og_prove``, ``crrd_cover``,
-       ``crrd_og_cover``), ``Modules = Links = 2``, ``Ports = 1``, no
+       of IM 0 with ``akm_credit_return`` of OM 0, CRRD, CMSD and CRRD-OG
+       (tasks ``crrd_prove``, ``cmsd_prove``, ``crrd_og_prove`` and a cover
+       task for each), ``Modules = Links = 2``, ``Ports = 1``, no
        resynchronization
      - The credit invariant of the pair (IM 0, egress port 0): credits held,
        credits in flight and OM occupancy sum to 8 in every cycle. Credits in
@@ -1614,10 +1614,10 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
      - 4 to 78 s
    * - ``credit_return`` ``prove`` and ``cover``
      - 40 to 57 s
-   * - ``credit_pair`` ``crrd_prove``, ``crrd_og_prove``
-     - 8 to 21 s and 33 to 34 s
-   * - ``credit_pair`` ``crrd_cover``, ``crrd_og_cover``
-     - 32 s and 4 min 41 s
+   * - ``credit_pair`` ``crrd_prove``, ``cmsd_prove``, ``crrd_og_prove``
+     - 8 to 34 s each
+   * - ``credit_pair`` ``crrd_cover``, ``cmsd_cover``, ``crrd_og_cover``
+     - 32 s, 3 min 26 s and 4 min 41 s
    * - ``voq_manager`` ``crrd_bmc``, ``crrd_og_bmc``
      - 62 to 137 s and 3 min 25 s to 4 min 52 s
    * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
@@ -1703,7 +1703,7 @@ reset. The induction needs the three slot timers equal, the resynchronization
 state idle with equal epochs at both ends, at most one phase-2 request per
 VOQ, and the in-flight count of every VOQ equal to its phase-2 request plus
 a granted cell waiting for its read in cycle 0 of the data slot. With these,
-k-induction closes at depth 10 for CRRD and CRRD-OG. The cover tasks reach a
+k-induction closes at depth 10 for all three builds. The cover tasks reach a
 lost phase 2 that returns its credit (step 24), a credit message carrying
 more than one credit (step 36), credits reserved, on the link and in the OM
 at once (step 34), and for CRRD-OG a taken open grant.
