@@ -14,6 +14,9 @@ module akm_credit_pair_checker
   localparam int LinkCountWidth = CreditWidth + 1;
   localparam int SumWidth = CreditWidth + 4;
 
+  longint pair_checks = 0;
+  longint resumed_checks = 0;
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (rst);
@@ -65,6 +68,7 @@ module akm_credit_pair_checker
         logic                      freeze_pending;
         logic                      reply_apply;
         logic                      resync_active;
+        logic                      resumed;
         logic [       SumWidth-1:0] on_bus;
         logic [       SumWidth-1:0] pair_sum;
 
@@ -107,10 +111,20 @@ module akm_credit_pair_checker
         always_ff @(posedge clk) begin
           if (rst) begin
             resync_active <= 1'b0;
+            resumed       <= 1'b0;
           end else if (bad_message[PortIndex] || unexpected_cell[j] || broadcast[PortIndex]) begin
             resync_active <= 1'b1;
           end else if (reply_apply && !freeze_pending) begin
             resync_active <= 1'b0;
+            resumed       <= 1'b1;
+          end
+        end
+
+        // checked cycles, and those after a resynchronization, to show the check ran
+        always @(posedge clk) begin
+          if (!rst && !resync_active && !frozen && !bad_message[PortIndex]) begin
+            pair_checks++;
+            if (resumed) resumed_checks++;
           end
         end
 
@@ -135,10 +149,13 @@ module akm_credit_pair_checker
         assert property (!resync_active |-> landed <= on_link)
         else $error("credit pair checker: IM %0d port %0d lands a cell it never sent", i, PortIndex);
 
-        c_pair_resync :
-        cover property (resync_active ##1 !resync_active);
       end
     end
+  end
+
+  final begin
+    $display("credit pair checker: %0d pair checks, %0d after a resynchronization", pair_checks,
+             resumed_checks);
   end
 
 endmodule
