@@ -118,15 +118,15 @@ module akm_cell_buffer_checker
         model_size[queue] = '0;
         model_head[queue] = '0;
       end
-      model_owned    = '0;
+      model_owned = '0;
       for (int id = 0; id < CellSlots; id++) model_place[id] = CellFree;
       read_first      = '0;
       read_first_late = '0;
-      model_reserved = '0;
-      model_pending  = '0;
-      model_in_cell  = '0;
-      model_free[0]  = CountWidth'(RowsPerLane);
-      model_free[1]  = CountWidth'(RowsPerLane);
+      model_reserved  = '0;
+      model_pending   = '0;
+      model_in_cell   = '0;
+      model_free[0]   = CountWidth'(RowsPerLane);
+      model_free[1]   = CountWidth'(RowsPerLane);
       for (int writer = 0; writer < Writers; writer++) beats_left[writer] = 0;
     end else begin
       // the tag of a dequeued cell comes back with its first beat two cycles later
@@ -252,8 +252,10 @@ module akm_cell_buffer_checker
     assert property (@(posedge clk) disable iff (rst)
         !rst && read_first_late[reader] && out_valid[reader] && out_first[reader]
         |-> out_tag[reader] == read_tag_late[reader])
-    else $error("reader %0d returns tag %0h, expected %0h", reader, out_tag[reader],
-                read_tag_late[reader]);
+    else
+      $error(
+          "reader %0d returns tag %0h, expected %0h", reader, out_tag[reader], read_tag_late[reader]
+      );
 
     assert property (@(posedge clk) disable iff (rst)
         !rst && read_first_late[reader] |-> out_valid[reader] && out_first[reader])
@@ -351,8 +353,10 @@ module akm_cell_buffer_checker
 
   assert property (@(posedge clk) disable iff (rst)
       !rst |-> event_dropped == DroppedWidth'(raised_q) - DroppedWidth'(event_valid))
-  else $error("%0d events lost with %0d raised and %0d reported", event_dropped, raised_q,
-              event_valid);
+  else
+    $error(
+        "%0d events lost with %0d raised and %0d reported", event_dropped, raised_q, event_valid
+    );
 
   // free lists
   for (genvar lane = 0; lane < 2; lane++) begin : gen_free_check

@@ -23,11 +23,11 @@ module akm_cell_buffer_formal
     input logic [     Writers-1:0] wr_first,
     input logic [     Writers-1:0] wr_reserve,
     input logic [     Writers-1:0] wr_bad,
-    input logic [  QueueWidth-1:0] wr_queue    [Writers],
-    input logic [    TagWidth-1:0] wr_tag      [Writers],
-    input logic [   BeatWidth-1:0] wr_data     [Writers],
+    input logic [  QueueWidth-1:0] wr_queue  [Writers],
+    input logic [    TagWidth-1:0] wr_tag    [Writers],
+    input logic [   BeatWidth-1:0] wr_data   [Writers],
     input logic [     Readers-1:0] rd_request,
-    input logic [  QueueWidth-1:0] rd_queue    [Readers],
+    input logic [  QueueWidth-1:0] rd_queue  [Readers],
     input logic                    req_valid,
     input logic                    req_write,
     input logic [IndAddrWidth-1:0] req_addr,
@@ -167,7 +167,8 @@ module akm_cell_buffer_formal
       end
       if (dut.free_push[lane]) begin
         for (int place = 0; place < RowsPerLane; place++) begin
-          if (kept == CountWidth'(place)) model_free_next[lane][place] = dut.free_cell[RowWidth-1:0];
+          if (kept == CountWidth'(place))
+            model_free_next[lane][place] = dut.free_cell[RowWidth-1:0];
         end
         kept = kept + 1'b1;
       end
@@ -253,7 +254,7 @@ module akm_cell_buffer_formal
   end
 
   // conservation
-  logic [SumWidth-1:0] cell_sum;
+  logic [  SumWidth-1:0] cell_sum;
   logic [CountWidth-1:0] transfer_count;
 
   always_comb begin
@@ -273,8 +274,9 @@ module akm_cell_buffer_formal
       for (int lane = 0; lane < 2; lane++) begin
         assert (dut.free_count[lane] == model_free_length[lane]);
         // rows reserved by admitted cells that have not started are still free
-        if (OutputMode) assert (dut.unreserved[lane] == dut.free_count[lane]);
-        else assert (dut.unreserved[lane] + pending_count == dut.free_count[lane]);
+        if (OutputMode)
+          assert (dut.unreserved[lane] == dut.free_count[lane]);
+          else assert (dut.unreserved[lane] + pending_count == dut.free_count[lane]);
       end
     end
   end
@@ -473,7 +475,7 @@ module akm_cell_buffer_formal
 
   // writers and readers at one beat use different lanes, and offers never exceed the slack
   logic [CountWidth-1:0] offer_count;
-  logic [CellWidth-1:0] slack;
+  logic [ CellWidth-1:0] slack;
 
   always_comb begin
     offer_count = '0;
