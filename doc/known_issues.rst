@@ -83,7 +83,8 @@ Not built or not run
 * The proof that the VOQ manager never reads an empty VOQ is bounded (48
   cycles). Per-VOQ order from admission to dispatch has no single proof. The
   credit invariant of one pair is proved without resynchronization and with
-  the links, central modules and egress port abstracted, so the invariant
+  the links, central modules and egress port abstracted. With
+  resynchronization its bounded run fails (see Weaknesses), so the invariant
   after a resynchronization is checked in simulation only. The cell buffer
   proofs cover cell ids and tags, not beat data. The progress proof of the
   matcher assumes that every phase-1 match wins phase 2.
@@ -110,11 +111,11 @@ Weaknesses
   resynchronizations cover a port after one whose reply has not yet arrived
   (within about five slots, for example from repeated bad-parity messages on
   its credit bus), the IM's epoch has wrapped back to the reply's epoch. The
-  IM then applies that reply and unfreezes, ignores the replies of the later
-  snapshots, and loses the credits that those snapshots discard and the
-  credit messages sent between them, so the pair keeps fewer than 8 credits
-  for good. This was found by reading the RTL and has not been reproduced in
-  a test or a proof.
+  IM then applies that reply and unfreezes, ignores the reply of the later
+  snapshot, and loses the credits that the later snapshot discards, so the
+  pair keeps fewer than 8 credits for good. The ``crrd_resync`` task of the
+  credit pair proof reproduces it at step 55 and is marked to fail until it
+  is fixed. No simulation test reproduces it.
 
 * The error log and its merge path hold the events of one failed CM until
   its mask takes effect. A larger burst loses events before the log (at 64

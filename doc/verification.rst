@@ -1404,6 +1404,13 @@ leaves a cover statement unreached.
        message count the IM has taken but not yet added.
      - ``smtbmc yices``, unbounded (k-induction, depth 10; cover 64 cycles)
      - proved
+   * - ``akm_credit_pair``, CRRD with resynchronization (task
+       ``crrd_resync``), the same size
+     - The same sum outside a resynchronization of the port, with the
+       resync broadcast free and every cell landing within the next data
+       slot.
+     - ``abc bmc3``, bounded to 64 cycles, expected to fail
+     - fails at step 55 (known issue)
    * - ``akm_voq_manager`` with ``akm_dispatch_matcher``, CRRD and
        CRRD-OG (tasks ``crrd_bmc``, ``crrd_og_bmc``, ``crrd_cover``,
        ``crrd_og_cover``), ``Modules = Ports = Links = 2``
@@ -1618,6 +1625,9 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
      - 8 to 34 s each
    * - ``credit_pair`` ``crrd_cover``, ``cmsd_cover``, ``crrd_og_cover``
      - 32 s, 3 min 26 s and 4 min 41 s
+   * - ``credit_pair`` ``crrd_resync``
+     - 3 min 36 s and 20 min 35 s, of which 2 min 3 s and 2 min 42 s were
+       processor time
    * - ``voq_manager`` ``crrd_bmc``, ``crrd_og_bmc``
      - 62 to 137 s and 3 min 25 s to 4 min 52 s
    * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
@@ -1697,9 +1707,9 @@ VOQ 0 of IM 0. The following are abstracted:
 * ingress, which admits into a VOQ that is not blocked, and the control
   word, which is free apart from resynchronization.
 
-No resynchronization is started, since the resync broadcast is held low.
-The property is that the sum of the table equals 8 in every cycle after
-reset. The induction needs the three slot timers equal, the resynchronization
+The prove and cover tasks start no resynchronization, since the resync
+broadcast is held low. The property is that the sum of the table equals 8
+in every cycle after reset. The induction needs the three slot timers equal, the resynchronization
 state idle with equal epochs at both ends, at most one phase-2 request per
 VOQ, and the in-flight count of every VOQ equal to its phase-2 request plus
 a granted cell waiting for its read in cycle 0 of the data slot. With these,
@@ -1707,6 +1717,22 @@ k-induction closes at depth 10 for all three builds. The cover tasks reach a
 lost phase 2 that returns its credit (step 24), a credit message carrying
 more than one credit (step 36), credits reserved, on the link and in the OM
 at once (step 34), and for CRRD-OG a taken open grant.
+
+The ``crrd_resync`` task lets the same broadcast reach both ends freely, with
+any scope and index and in any cycle, and assumes that a cell read in one
+data slot lands or is found lost before the end of the next, which is what
+the snapshot in slot ``S+3`` needs. The sum is asserted outside a
+resynchronization, which runs from a broadcast that covers the port until
+the IM applies a reply of its current epoch with no newer freeze staged.
+This bounded run fails at step 55. Five broadcasts cover the port in slot 0
+and four in slot 1, so the second group advances the 2-bit epoch by 4 and
+leaves it where the first group put it. The IM applies the reply of the
+first snapshot (slot 5) as one of its current epoch and unfreezes. The
+snapshot of the second group (slot 6) then discards the port's unsent
+credits and sends a reply that the unfrozen IM ignores, and the pair is left
+with 7. The task is marked ``expect fail`` so that ``make formal`` passes
+while it reproduces the fault, and it will report an error once the fault is
+fixed.
 
 ``akm_credit_pair_checker`` (``dv/bind``) asserts the same sum in
 simulation for every pair of the fabric, from the VOQ manager's credit,
@@ -1733,9 +1759,13 @@ rows, ``top_single_4``, the three ``top_uniform_`` rows,
 ``top_uniform_random_init``, ``top_stall``, ``top_errors_4``,
 ``top_errors_3``, ``top_reset``, ``top_hotspot``, the seven rows of
 ``tb_registers``, the 17 ``fault_`` rows and the three ``mutant_`` rows of
-``tb_admission``. At 64 ports ``top_single_8`` passed. In
-``fault_resync_race`` the credit pair checker made 648,016 pair checks,
-578,872 of them after a resynchronization. On copies of the tree,
+``tb_admission``. At 64 ports ``top_single_8`` passed, in 469 s against
+475 s for the same row without the credit pair checker on the loaded
+machine. With the counts of the
+final checker, ``fault_resync_race``, ``fault_resync_parity``,
+``fault_r3_og_frozen`` and ``fault_c2_unexpected`` passed again, with
+648,016, 392,694, 474,428 and 54,728 pair checks, of which 578,872, 22,270,
+428,352 and 12,456 followed a resynchronization. On copies of the tree,
 ``a_pair_credits`` fired in ``top_uniform_crrd`` when a lost phase 2 did not
 return its credit, and the tag assertion of the buffer checker fired in
 ``buffer_om_full_rate`` when every cell was written with tag 0. The other

@@ -61,16 +61,16 @@ module akm_credit_pair_checker
         localparam int Voq = h * K + j;
 
         logic                      read_now;
-        logic [    CreditWidth-1:0] landed;
-        logic [ LinkCountWidth-1:0] on_link;
+        logic [   CreditWidth-1:0] landed;
+        logic [LinkCountWidth-1:0] on_link;
         logic                      snapshot;
         logic                      frozen;
         logic                      freeze_pending;
         logic                      reply_apply;
         logic                      resync_active;
         logic                      resumed;
-        logic [       SumWidth-1:0] on_bus;
-        logic [       SumWidth-1:0] pair_sum;
+        logic [      SumWidth-1:0] on_bus;
+        logic [      SumWidth-1:0] pair_sum;
 
         assign read_now = g_im[i].u_input_module.u_voq_manager.dispatch_now[Voq];
         assign snapshot = g_om[j].u_output_module.u_credit_return.snapshot[h];
@@ -142,13 +142,12 @@ module akm_credit_pair_checker
         a_pair_credits :
         assert property (!resync_active && !frozen && !bad_message[PortIndex]
             |-> pair_sum == SumWidth'(OmCellsPerPair))
-        else
-          $error("credit pair checker: IM %0d port %0d sums to %0d", i, PortIndex, pair_sum);
+        else $error("credit pair checker: IM %0d port %0d sums to %0d", i, PortIndex, pair_sum);
 
         a_link_count :
         assert property (!resync_active |-> landed <= on_link)
-        else $error("credit pair checker: IM %0d port %0d lands a cell it never sent", i, PortIndex);
-
+        else
+          $error("credit pair checker: IM %0d port %0d lands a cell it never sent", i, PortIndex);
       end
     end
   end

@@ -1,32 +1,33 @@
 module akm_credit_pair_formal
   import akm_pkg::*;
 #(
-    parameter  int Modules         = 2,
-    parameter  int Links           = 2,
-    parameter  int Scheme          = 0,
-    localparam int Ports           = 1,
-    localparam int Queues          = Modules * Ports,
-    localparam int BufferRowWidth  = $clog2(ImCellCapacity / 2),
-    localparam int SumWidth        = CreditWidth + 3
+    parameter  int Modules        = 2,
+    parameter  int Links          = 2,
+    parameter  int Scheme         = 0,
+    parameter  bit Resync         = 1'b0,
+    localparam int Ports          = 1,
+    localparam int Queues         = Modules * Ports,
+    localparam int BufferRowWidth = $clog2(ImCellCapacity / 2),
+    localparam int SumWidth       = CreditWidth + 3
 ) (
-    input logic                                        clk,
-    input logic                                        rst,
-    input logic        [      Ports-1:0]               admit_valid,
-    input logic        [      Ports-1:0][VoqWidth-1:0] admit_voq,
-    input logic        [BufferRowWidth:0]              free_rows_min,
-    input grant_t      [      Links-1:0]               grant_message,
-    input ctrl_t                                       ctrl,
-    input logic                                        req_valid,
-    input logic                                        req_write,
-    input logic        [IndAddrWidth-1:0]              req_addr,
-    input logic        [IndDataWidth-1:0]              req_wdata,
-    input logic                                        freed_valid,
-    input logic        [ModuleWidth-1:0]               freed_source,
-    input logic        [      Links-1:0]               lost_valid,
-    input logic        [      Links-1:0][ModuleWidth-1:0] lost_source,
-    input logic        [      Links-1:0]               arrived_valid,
-    input logic        [      Links-1:0][ModuleWidth-1:0] arrived_source,
-    input logic                                        other_send
+    input logic                                       clk,
+    input logic                                       rst,
+    input logic   [       Ports-1:0]                  admit_valid,
+    input logic   [       Ports-1:0][   VoqWidth-1:0] admit_voq,
+    input logic   [BufferRowWidth:0]                  free_rows_min,
+    input grant_t [       Links-1:0]                  grant_message,
+    input ctrl_t                                      ctrl,
+    input logic                                       req_valid,
+    input logic                                       req_write,
+    input logic   [IndAddrWidth-1:0]                  req_addr,
+    input logic   [IndDataWidth-1:0]                  req_wdata,
+    input logic                                       freed_valid,
+    input logic   [ ModuleWidth-1:0]                  freed_source,
+    input logic   [       Links-1:0]                  lost_valid,
+    input logic   [       Links-1:0][ModuleWidth-1:0] lost_source,
+    input logic   [       Links-1:0]                  arrived_valid,
+    input logic   [       Links-1:0][ModuleWidth-1:0] arrived_source,
+    input logic                                       other_send
 );
 
   // the watched pair is IM 0 and egress port 0 of OM 0, which is VOQ 0 of IM 0
@@ -66,8 +67,8 @@ module akm_credit_pair_formal
   assign blocked = admit[0].blocked;
 
   for (genvar link = 0; link < Links; link++) begin : g_link
-    assign sched[link].grant    = grant_message[link];
-    assign dispatch[link].grant = dispatch[link].request;
+    assign sched[link].grant           = grant_message[link];
+    assign dispatch[link].grant        = dispatch[link].request;
 
     assign lost[link].valid            = lost_valid[link];
     assign lost[link].port             = '0;
@@ -91,12 +92,12 @@ module akm_credit_pair_formal
     assign credits[j].message = '0;
   end
 
-  // the same broadcast reaches both ends, without resynchronization
+  // the same broadcast reaches both ends
   ctrl_t ctrl_used;
 
   always_comb begin
-    ctrl_used               = ctrl;
-    ctrl_used.resync_update = 1'b0;
+    ctrl_used = ctrl;
+    if (!Resync) ctrl_used.resync_update = 1'b0;
   end
 
   assign buffer_status.free_rows_min = free_rows_min;
@@ -169,10 +170,10 @@ module akm_credit_pair_formal
 
   // link model: cells read from the watched VOQ, and the other IM's pair
   logic [CreditWidth-1:0] on_link;
+  logic [CreditWidth-1:0] on_link_old;
   logic [CreditWidth-1:0] other_held;
   logic [CreditWidth-1:0] other_on_link;
-  logic [CreditWidth-1:0] link_done[Modules];
-  logic [CreditWidth-1:0] arrive_count[Modules];
+  logic [CreditWidth-1:0] link_done     [Modules];
   logic [CreditWidth-1:0] other_receive;
   logic                   read_now;
 
@@ -180,13 +181,9 @@ module akm_credit_pair_formal
 
   always_comb begin
     for (int source = 0; source < Modules; source++) begin
-      link_done[source]    = '0;
-      arrive_count[source] = '0;
+      link_done[source] = '0;
       for (int link = 0; link < Links; link++) begin
-        if (arrived_valid[link] && int'(arrived_source[link]) == source) begin
-          link_done[source] += 1'b1;
-          arrive_count[source] += 1'b1;
-        end
+        if (arrived_valid[link] && int'(arrived_source[link]) == source) link_done[source] += 1'b1;
         if (lost_valid[link] && int'(lost_source[link]) == source) link_done[source] += 1'b1;
       end
     end
@@ -197,10 +194,14 @@ module akm_credit_pair_formal
   always_ff @(posedge clk) begin
     if (rst) begin
       on_link       <= '0;
+      on_link_old   <= '0;
       other_held    <= CreditWidth'(OmCellsPerPair);
       other_on_link <= '0;
     end else begin
-      on_link       <= on_link + CreditWidth'(read_now) - link_done[Source];
+      on_link <= on_link + CreditWidth'(read_now) - link_done[Source];
+      if (im.slot_last) on_link_old <= on_link - link_done[Source];
+      else if (link_done[Source] > on_link_old) on_link_old <= '0;
+      else on_link_old <= on_link_old - link_done[Source];
       other_held    <= other_held - CreditWidth'(other_send) + other_receive;
       other_on_link <= other_on_link + CreditWidth'(other_send) - link_done[Other];
     end
@@ -222,6 +223,10 @@ module akm_credit_pair_formal
       if (lost_valid[link]) assume (int'(lost_source[link]) < Modules);
     end
     assume (link_done[Source] <= on_link);
+
+    // With resynchronization a cell read in one data slot lands or is found
+    // lost by the end of the next, which the snapshot in slot S+3 relies on.
+    if (Resync && im.slot_last) assume (link_done[Source] >= on_link_old);
     assume (link_done[Other] <= other_on_link);
     if (other_send) assume (other_held != '0);
     if (freed_valid) begin
@@ -245,9 +250,31 @@ module akm_credit_pair_formal
   assign in_om = SumWidth'(om.pair_occupancy[0][Source]);
   assign pair_total = held + in_flight + in_om;
 
+  // A resynchronization of the port runs from a broadcast that covers it until
+  // the IM applies a reply of its current epoch with no newer freeze behind it.
+  logic broadcast;
+  logic resync_active;
+  logic frozen;
+
+  assign broadcast = ctrl_used.resync_update && (ctrl.resync_scope == ResyncAll
+      || (ctrl.resync_scope == ResyncModule && ctrl.resync_index == '0)
+      || (ctrl.resync_scope == ResyncPort && ctrl.resync_index == '0));
+  assign frozen = im.u_resync.voq_frozen[Voq];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resync_active <= 1'b0;
+    end else if (broadcast) begin
+      resync_active <= 1'b1;
+    end else if (im.u_resync.reply_apply[Voq] && !im.u_resync.freeze_staged[Voq]
+                 && !im.u_resync.freeze_next[Voq]) begin
+      resync_active <= 1'b0;
+    end
+  end
+
   always_comb begin
     if (reset_seen && !rst) begin
-      assert (pair_total == SumWidth'(OmCellsPerPair));
+      if (!resync_active && !frozen) assert (pair_total == SumWidth'(OmCellsPerPair));
     end
   end
 
@@ -272,17 +299,20 @@ module akm_credit_pair_formal
       assert (matcher.u_slot_timer.slot_cycle == im.u_slot_timer.slot_cycle);
       assert (matcher.u_slot_timer.slot_number == im.u_slot_timer.slot_number);
       assert (om.u_slot_timer.slot_cycle == im.u_slot_timer.slot_cycle);
-      assert (im.u_resync.voq_frozen == '0);
-      assert (im.u_resync.freeze_staged == '0);
-      assert (im.u_resync.freeze_next == '0);
-      assert (im.u_resync.steps_staged == '0);
-      assert (im.u_resync.steps_next == '0);
-      assert (im.u_resync.reply_apply == '0);
-      assert (im.u_resync.epoch[Voq] == om.port_epoch[0]);
-      assert (om.resync_window == '0);
-      assert (om.resync_delay == '0);
-      assert (om.reply_active == '0);
-      assert (om.reply_gap == '0);
+      if (!Resync) begin
+        assert (!resync_active);
+        assert (im.u_resync.voq_frozen == '0);
+        assert (im.u_resync.freeze_staged == '0);
+        assert (im.u_resync.freeze_next == '0);
+        assert (im.u_resync.steps_staged == '0);
+        assert (im.u_resync.steps_next == '0);
+        assert (im.u_resync.reply_apply == '0);
+        assert (im.u_resync.epoch[Voq] == om.port_epoch[0]);
+        assert (om.resync_window == '0);
+        assert (om.resync_delay == '0);
+        assert (om.reply_active == '0);
+        assert (om.reply_gap == '0);
+      end
       for (int v = 0; v < Queues; v++) begin
         assert (request_count[v] <= 2'd1);
         assert (im.inflight_count[v] == request_count[v]
