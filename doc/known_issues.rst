@@ -88,7 +88,7 @@ Not built or not run
   after a resynchronization is checked in simulation only. The cell buffer
   proofs cover cell ids and tags, not beat data. The progress proof of the
   matcher assumes that every phase-1 match wins phase 2.
-* The whole ``make formal`` target, which starts 22 tasks at once, has run
+* The whole ``make formal`` target, which starts 29 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.

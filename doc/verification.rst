@@ -1635,12 +1635,14 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
 
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as its longest task (``crrd_og_bmc`` of
-the VOQ manager) when cores are free. The
-whole target, which starts 22 tasks at once, was not run. Every file was
-run with at most two tasks at a time, and every task passed.
+the VOQ manager or ``crrd_og_cover`` of the credit pair) when cores are
+free. The whole target, which starts 29 tasks at once, was not run. Every
+file was run with at most two tasks at a time, and every task passed apart
+from ``crrd_resync``, which failed as it is marked to.
 
 Per-VOQ order from admission to dispatch has no single proof, and the
-credit invariant across a resynchronization has none. In simulation the
+credit invariant across a resynchronization is not proved, since its bounded
+run fails (see Cell buffer and credit pair proofs). In simulation the
 end-to-end scoreboard checks order, and the fabric checker and the credit
 pair checker check the credit invariant of every pair outside a
 resynchronization.
