@@ -1710,15 +1710,16 @@ VOQ 0 of IM 0. The following are abstracted:
   word, which is free apart from resynchronization.
 
 The prove and cover tasks start no resynchronization, since the resync
-broadcast is held low. The property is that the sum of the table equals 8
-in every cycle after reset. The induction needs the three slot timers equal, the resynchronization
-state idle with equal epochs at both ends, at most one phase-2 request per
-VOQ, and the in-flight count of every VOQ equal to its phase-2 request plus
-a granted cell waiting for its read in cycle 0 of the data slot. With these,
-k-induction closes at depth 10 for all three builds. The cover tasks reach a
-lost phase 2 that returns its credit (step 24), a credit message carrying
-more than one credit (step 36), credits reserved, on the link and in the OM
-at once (step 34), and for CRRD-OG a taken open grant.
+broadcast is held low. The property is that the sum of the table equals 8 in
+every cycle after reset. The induction needs the three slot timers equal,
+the resynchronization state idle with equal epochs at both ends, at most one
+phase-2 request per VOQ, and the in-flight count of every VOQ equal to its
+phase-2 request plus a granted cell waiting for its read in cycle 0 of the
+data slot. With these, k-induction closes at depth 10 for all three builds.
+The cover tasks reach a lost phase 2 that returns its credit (step 24), a
+credit message carrying more than one credit (step 36), credits reserved, on
+the link and in the OM at once (step 34), and for CRRD-OG a taken open
+grant.
 
 The ``crrd_resync`` task lets the same broadcast reach both ends freely, with
 any scope and index and in any cycle, and assumes that a cell read in one
@@ -1754,24 +1755,23 @@ more cells of a pair than were read. At the end of a run the checker prints
 how many pair cycles it checked and how many of those followed a
 resynchronization.
 
-With both changed checkers, the 37 rows of the ``buffer`` group passed, and so
-did the 43 rows of ``tb_fabric``, ``tb_faults``, ``tb_registers``,
+With both changed checkers, the 37 rows of the ``buffer`` group passed, and
+so did the 43 rows of ``tb_fabric``, ``tb_faults``, ``tb_registers``,
 ``tb_examples`` and ``tb_admission`` at 16 ports or fewer: the six ``ex_``
 rows, ``top_single_4``, the three ``top_uniform_`` rows,
 ``top_uniform_random_init``, ``top_stall``, ``top_errors_4``,
 ``top_errors_3``, ``top_reset``, ``top_hotspot``, the seven rows of
 ``tb_registers``, the 17 ``fault_`` rows and the three ``mutant_`` rows of
-``tb_admission``. At 64 ports ``top_single_8`` passed, in 469 s against
-475 s for the same row without the credit pair checker on the loaded
-machine. With the counts of the
-final checker, ``fault_resync_race``, ``fault_resync_parity``,
-``fault_r3_og_frozen`` and ``fault_c2_unexpected`` passed again, with
-648,016, 392,694, 474,428 and 54,728 pair checks, of which 578,872, 22,270,
-428,352 and 12,456 followed a resynchronization. On copies of the tree,
-``a_pair_credits`` fired in ``top_uniform_crrd`` when a lost phase 2 did not
-return its credit, and the tag assertion of the buffer checker fired in
-``buffer_om_full_rate`` when every cell was written with tag 0. The other
-64-port rows were not run with the new checkers.
+``tb_admission``. At 64 ports ``top_single_8`` passed, in 469 s against 475
+s for the same row without the credit pair checker on the loaded machine.
+With the counts of the final checker, ``fault_resync_race``,
+``fault_resync_parity``, ``fault_r3_og_frozen`` and ``fault_c2_unexpected``
+passed again, with 648,016, 392,694, 474,428 and 54,728 pair checks, of
+which 578,872, 22,270, 428,352 and 12,456 followed a resynchronization. On
+copies of the tree, ``a_pair_credits`` fired in ``top_uniform_crrd`` when a
+lost phase 2 did not return its credit, and the tag assertion of the buffer
+checker fired in ``buffer_om_full_rate`` when every cell was written with
+tag 0. The other 64-port rows were not run with the new checkers.
 
 Fault tests
 -----------
