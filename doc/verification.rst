@@ -1762,16 +1762,18 @@ rows, ``top_single_4``, the three ``top_uniform_`` rows,
 ``top_uniform_random_init``, ``top_stall``, ``top_errors_4``,
 ``top_errors_3``, ``top_reset``, ``top_hotspot``, the seven rows of
 ``tb_registers``, the 17 ``fault_`` rows and the three ``mutant_`` rows of
-``tb_admission``. At 64 ports ``top_single_8`` passed, in 469 s against 475
-s for the same row without the credit pair checker on the loaded machine.
-With the counts of the final checker, ``fault_resync_race``,
-``fault_resync_parity``, ``fault_r3_og_frozen`` and ``fault_c2_unexpected``
-passed again, with 648,016, 392,694, 474,428 and 54,728 pair checks, of
-which 578,872, 22,270, 428,352 and 12,456 followed a resynchronization. On
-copies of the tree, ``a_pair_credits`` fired in ``top_uniform_crrd`` when a
-lost phase 2 did not return its credit, and the tag assertion of the buffer
-checker fired in ``buffer_om_full_rate`` when every cell was written with
-tag 0. The other 64-port rows were not run with the new checkers.
+``tb_admission``. At 64 ports ``top_single_8``, ``fault_lost_events_8``,
+``fault_mask_count_pending`` and ``fault_cm_failure_log`` passed,
+``top_single_8`` in 469 s against 475 s for the same row without the credit
+pair checker on the loaded machine. With the counts of the final checker,
+``fault_resync_race``, ``fault_resync_parity``, ``fault_r3_og_frozen`` and
+``fault_c2_unexpected`` passed again, with 648,016, 392,694, 474,428 and
+54,728 pair checks, of which 578,872, 22,270, 428,352 and 12,456 followed a
+resynchronization. On copies of the tree, ``a_pair_credits`` fired in
+``top_uniform_crrd`` when a lost phase 2 did not return its credit, and the
+tag assertion of the buffer checker fired in ``buffer_om_full_rate`` when
+every cell was written with tag 0. The other 64-port rows were not run with
+the new checkers.
 
 Fault tests
 -----------
