@@ -1411,6 +1411,13 @@ leaves a cover statement unreached.
        slot.
      - ``abc bmc3``, bounded to 64 cycles, expected to fail
      - fails at step 55 (known issue)
+   * - ``akm_credit_pair``, CRRD with at most three resynchronizations of
+       the port (tasks ``crrd_resync_three``, ``crrd_resync_cover``), the
+       same size
+     - The same sum outside a resynchronization, with at most three
+       broadcasts covering the port in the whole trace.
+     - ``abc bmc3``, bounded to 64 cycles (cover 64 cycles)
+     - passed to depth 64
    * - ``akm_voq_manager`` with ``akm_dispatch_matcher``, CRRD and
        CRRD-OG (tasks ``crrd_bmc``, ``crrd_og_bmc``, ``crrd_cover``,
        ``crrd_og_cover``), ``Modules = Ports = Links = 2``
@@ -1626,8 +1633,10 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
    * - ``credit_pair`` ``crrd_cover``, ``cmsd_cover``, ``crrd_og_cover``
      - 32 s, 3 min 26 s and 4 min 41 s
    * - ``credit_pair`` ``crrd_resync``
-     - 3 min 36 s and 20 min 35 s, of which 2 min 3 s and 2 min 42 s were
+     - 2 min 53 s to 20 min 35 s, of which 2 min 3 s to 2 min 42 s were
        processor time
+   * - ``credit_pair`` ``crrd_resync_three``, ``crrd_resync_cover``
+     - 3 min 53 s to 3 min 59 s and 79 to 96 s
    * - ``voq_manager`` ``crrd_bmc``, ``crrd_og_bmc``
      - 62 to 137 s and 3 min 25 s to 4 min 52 s
    * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
@@ -1636,7 +1645,7 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as its longest task (``crrd_og_bmc`` of
 the VOQ manager or ``crrd_og_cover`` of the credit pair) when cores are
-free. The whole target, which starts 29 tasks at once, was not run. Every
+free. The whole target, which starts 31 tasks at once, was not run. Every
 file was run with at most two tasks at a time, and every task passed apart
 from ``crrd_resync``, which failed as it is marked to.
 
@@ -1736,6 +1745,14 @@ credits and sends a reply that the unfrozen IM ignores, and the pair is left
 with 7. The task is marked ``expect fail`` so that ``make formal`` passes
 while it reproduces the fault, and it will report an error once the fault is
 fixed.
+
+The ``crrd_resync_three`` task is the same run with at most three
+broadcasts covering the port, which is too few to wrap the epoch, and it
+passes to depth 64. The earliest resynchronization ends at step 49 (a
+broadcast in cycle 1 of slot 0, the snapshot in cycle 5 of slot 5 and the
+reply applied two cycles later), which ``crrd_resync_cover`` reaches, so the
+sum is checked for 15 cycles after a resynchronization and not over a whole
+credit loop. A deeper run was not tried within the time of the target.
 
 ``akm_credit_pair_checker`` (``dv/bind``) asserts the same sum in
 simulation for every pair of the fabric, from the VOQ manager's credit,

@@ -3,10 +3,13 @@
 # the credit return of OM 0. The links between them, the CM grants and the
 # egress frees are free inputs. The prove tasks start no resynchronization
 # and are unbounded: k-induction closes at depth 10 on the helper invariants
-# of the wrapper, for each of the three builds. The resync task lets the
-# broadcast run freely and a cell land within the next data slot, and is
-# expected to fail: at step 55 the 2-bit epoch has wrapped and the IM takes
-# a stale reply, so the pair loses a credit.
+# of the wrapper, for each of the three builds. The resync tasks let the
+# broadcast reach both ends and a cell land within the next data slot, and
+# are bounded to 64 cycles. With the broadcast free, crrd_resync is expected
+# to fail: at step 55 the 2-bit epoch has wrapped and the IM takes a stale
+# reply, so the pair loses a credit. With at most three broadcasts covering
+# the port, crrd_resync_three passes, and its cover task ends a
+# resynchronization at step 49.
 [tasks]
 crrd_prove crrd prove
 crrd_og_prove crrd_og prove
@@ -14,7 +17,9 @@ cmsd_prove cmsd prove
 crrd_cover crrd cover
 crrd_og_cover crrd_og cover
 cmsd_cover cmsd cover
-crrd_resync resync
+crrd_resync resync wrap
+crrd_resync_three resync limited limited_bmc
+crrd_resync_cover resync limited limited_cover
 
 [options]
 timeout 900
@@ -22,18 +27,23 @@ prove: mode prove
 prove: depth 10
 cover: mode cover
 cover: depth 64
-resync: mode bmc
 resync: depth 64
-resync: expect fail
+wrap: mode bmc
+wrap: expect fail
+limited_bmc: mode bmc
+limited_cover: mode cover
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
-resync: abc bmc3
+wrap: abc bmc3
+limited_bmc: abc bmc3
+limited_cover: smtbmc yices
 
 [script]
 crrd: read_slang -G Scheme=0 --top akm_credit_pair_formal akm_pkg.sv akm_admit_if.sv akm_buf_status_if.sv akm_match_if.sv akm_sched_if.sv akm_buf_rd_if.sv akm_notice_if.sv akm_credit_if.sv akm_credit_event_if.sv akm_ctrl_if.sv akm_event_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_credit_return.sv akm_credit_pair_formal.sv
-resync: read_slang -G Scheme=0 -G Resync=1 --top akm_credit_pair_formal akm_pkg.sv akm_admit_if.sv akm_buf_status_if.sv akm_match_if.sv akm_sched_if.sv akm_buf_rd_if.sv akm_notice_if.sv akm_credit_if.sv akm_credit_event_if.sv akm_ctrl_if.sv akm_event_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_credit_return.sv akm_credit_pair_formal.sv
+wrap: read_slang -G Scheme=0 -G Resync=1 --top akm_credit_pair_formal akm_pkg.sv akm_admit_if.sv akm_buf_status_if.sv akm_match_if.sv akm_sched_if.sv akm_buf_rd_if.sv akm_notice_if.sv akm_credit_if.sv akm_credit_event_if.sv akm_ctrl_if.sv akm_event_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_credit_return.sv akm_credit_pair_formal.sv
+limited: read_slang -G Scheme=0 -G Resync=1 -G BroadcastLimit=3 --top akm_credit_pair_formal akm_pkg.sv akm_admit_if.sv akm_buf_status_if.sv akm_match_if.sv akm_sched_if.sv akm_buf_rd_if.sv akm_notice_if.sv akm_credit_if.sv akm_credit_event_if.sv akm_ctrl_if.sv akm_event_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_credit_return.sv akm_credit_pair_formal.sv
 crrd_og: read_slang -G Scheme=2 --top akm_credit_pair_formal akm_pkg.sv akm_admit_if.sv akm_buf_status_if.sv akm_match_if.sv akm_sched_if.sv akm_buf_rd_if.sv akm_notice_if.sv akm_credit_if.sv akm_credit_event_if.sv akm_ctrl_if.sv akm_event_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_credit_return.sv akm_credit_pair_formal.sv
 cmsd: read_slang -G Scheme=1 --top akm_credit_pair_formal akm_pkg.sv akm_admit_if.sv akm_buf_status_if.sv akm_match_if.sv akm_sched_if.sv akm_buf_rd_if.sv akm_notice_if.sv akm_credit_if.sv akm_credit_event_if.sv akm_ctrl_if.sv akm_event_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_credit_return.sv akm_credit_pair_formal.sv
 prep -top akm_credit_pair_formal

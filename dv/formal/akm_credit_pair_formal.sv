@@ -5,6 +5,7 @@ module akm_credit_pair_formal
     parameter  int Links          = 2,
     parameter  int Scheme         = 0,
     parameter  bit Resync         = 1'b0,
+    parameter  int BroadcastLimit = 0,
     localparam int Ports          = 1,
     localparam int Queues         = Modules * Ports,
     localparam int BufferRowWidth = $clog2(ImCellCapacity / 2),
@@ -261,6 +262,27 @@ module akm_credit_pair_formal
       || (ctrl.resync_scope == ResyncPort && ctrl.resync_index == '0));
   assign frozen = im.u_resync.voq_frozen[Voq];
 
+  // broadcasts that cover the port, and whether a resynchronization has ended
+  logic [2:0] broadcast_count;
+  logic       resumed;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      broadcast_count <= '0;
+      resumed         <= 1'b0;
+    end else begin
+      if (broadcast && broadcast_count != '1) broadcast_count <= broadcast_count + 1'b1;
+      if (resync_active && !broadcast && im.u_resync.reply_apply[Voq]
+          && !im.u_resync.freeze_staged[Voq] && !im.u_resync.freeze_next[Voq]) begin
+        resumed <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (BroadcastLimit > 0 && broadcast) assume (broadcast_count < 3'(BroadcastLimit));
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       resync_active <= 1'b0;
@@ -328,6 +350,7 @@ module akm_credit_pair_formal
       cover (in_om != '0 && on_link != '0 && im.inflight_count[Voq] != '0);
       cover (on_bus > SumWidth'(1));
       cover (im.lost_now[Voq]);
+      if (Resync) cover (resumed && !frozen);
       if (Scheme == int'(SchemeCrrdOg)) cover (im.open_now[Voq]);
     end
   end
