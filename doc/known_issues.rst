@@ -86,9 +86,9 @@ Not built or not run
   the links, central modules and egress port abstracted. With
   resynchronization its bounded run fails (see Weaknesses), and with at most
   three resynchronizations of the port it passes to 64 cycles, which checks
-  the invariant for only 15 cycles after the earliest one ends. The cell buffer
-  proofs cover cell ids and tags, not beat data. The progress proof of the
-  matcher assumes that every phase-1 match wins phase 2.
+  the invariant for only 15 cycles after the earliest one ends. The cell
+  buffer proofs cover cell ids and tags, not beat data. The progress proof
+  of the matcher assumes that every phase-1 match wins phase 2.
 * The whole ``make formal`` target, which starts 31 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
@@ -117,7 +117,6 @@ Weaknesses
   pair keeps fewer than 8 credits for good. The ``crrd_resync`` task of the
   credit pair proof reproduces it at step 55 and is marked to fail until it
   is fixed. No simulation test reproduces it.
-
 * The error log and its merge path hold the events of one failed CM until
   its mask takes effect. A larger burst loses events before the log (at 64
   ports, a burst of bad-CRC discards on every ingress port lost 321 of 384
