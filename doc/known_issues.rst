@@ -85,10 +85,11 @@ Not built or not run
   credit invariant of one pair is proved without resynchronization and with
   the links, central modules and egress port abstracted. With
   resynchronization its bounded run fails (see Weaknesses), and with at most
-  three resynchronizations of the port it passes to 64 cycles, which checks
-  the invariant for only 15 cycles after the earliest one ends. The cell
-  buffer proofs cover cell ids and tags, not beat data. The progress proof
-  of the matcher assumes that every phase-1 match wins phase 2.
+  three resynchronizations of the port it passes to 64 cycles in the target
+  (96 by hand), which checks the invariant for only 15 cycles (47) after the
+  earliest one ends. The cell buffer proofs cover cell ids and tags, not
+  beat data. The progress proof of the matcher assumes that every phase-1
+  match wins phase 2.
 * The whole ``make formal`` target, which starts 31 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside

@@ -1746,13 +1746,16 @@ with 7. The task is marked ``expect fail`` so that ``make formal`` passes
 while it reproduces the fault, and it will report an error once the fault is
 fixed.
 
-The ``crrd_resync_three`` task is the same run with at most three
-broadcasts covering the port, which is too few to wrap the epoch, and it
-passes to depth 64. The earliest resynchronization ends at step 49 (a
-broadcast in cycle 1 of slot 0, the snapshot in cycle 5 of slot 5 and the
-reply applied two cycles later), which ``crrd_resync_cover`` reaches, so the
-sum is checked for 15 cycles after a resynchronization and not over a whole
-credit loop. A deeper run was not tried within the time of the target.
+The ``crrd_resync_three`` task is the same run with at most three broadcasts
+covering the port, which is too few to wrap the epoch, and it passes to
+depth 64. The earliest resynchronization ends at step 49 (a broadcast in
+cycle 1 of slot 0, the snapshot in cycle 5 of slot 5 and the reply applied
+two cycles later), which ``crrd_resync_cover`` reaches, so the sum is
+checked for 15 cycles after a resynchronization and not over a whole credit
+loop. The same task run by hand to depth 96, which checks 47 cycles after
+the earliest end, passed in 18 min 45 s (16 min 27 s of processor time).
+That is over the time that one proof file may take in the target, so the
+target keeps depth 64.
 
 ``akm_credit_pair_checker`` (``dv/bind``) asserts the same sum in
 simulation for every pair of the fabric, from the VOQ manager's credit,
