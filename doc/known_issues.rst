@@ -80,18 +80,22 @@ Not built or not run
   give no coverage yet, and the test plan's cover points are not written as
   covergroups. A partial run of 24 cell buffer rows gave 95.4% of lines and
   branches of the buffer's files. Coverage is not part of ``make ci``.
-* The proofs are bounded for the cell buffer (input-module mode to 32
-  cycles, output-module mode to 26) and for the check that the VOQ manager
-  never reads an empty VOQ (48 cycles). Per-VOQ order from admission to the
-  read by the link reader is bounded to 48 cycles at one CRRD input module,
-  with the CRC outcome free, reset only at the start and no register
-  requests. It assumes the allocation of the written cell and does not cover
-  the data path to the link or the loss of the last cell of a VOQ. Its
-  CRRD-OG form timed out after 43 cycles and is not in the target, and CMSD
-  is not run. The credit invariant has a proof of the output-module side
-  only. The progress proof of the matcher assumes that every phase-1 match
-  wins phase 2.
-* The whole ``make formal`` target, which starts 22 tasks at once, has run
+* The proof that the VOQ manager never reads an empty VOQ is bounded (48
+  cycles). Per-VOQ order from admission to the read by the link reader is
+  bounded to 48 cycles at one CRRD input module, with the CRC outcome free,
+  reset only at the start and no register requests. It assumes the
+  allocation of the written cell and does not cover the data path to the
+  link or the loss of the last cell of a VOQ. Its CRRD-OG form timed out
+  after 43 cycles and is not in the target, and CMSD is not run. The credit
+  invariant of one pair is proved without resynchronization and with the
+  links, central modules and egress port abstracted. With
+  resynchronization its bounded run fails (see Weaknesses), and with at most
+  three resynchronizations of the port it passes to 64 cycles in the target
+  (96 by hand), which checks the invariant for only 15 cycles (47) after the
+  earliest one ends. The cell buffer proofs cover cell ids and tags, not
+  beat data. The progress proof of the matcher assumes that every phase-1
+  match wins phase 2.
+* The whole ``make formal`` target, which starts 36 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.
@@ -115,6 +119,15 @@ Not built or not run
 Weaknesses
 ----------
 
+* Epochs are 2 bits wide, so an IM can take a stale reply. When four more
+  resynchronizations cover a port after one whose reply has not yet arrived
+  (within about five slots, for example from repeated bad-parity messages on
+  its credit bus), the IM's epoch has wrapped back to the reply's epoch. The
+  IM then applies that reply and unfreezes, ignores the reply of the later
+  snapshot, and loses the credits that the later snapshot discards, so the
+  pair keeps fewer than 8 credits for good. The ``crrd_resync`` task of the
+  credit pair proof reproduces it at step 55 and is marked to fail until it
+  is fixed. No simulation test reproduces it.
 * The error log and its merge path hold the events of one failed CM until
   its mask takes effect. A larger burst loses events before the log (at 64
   ports, a burst of bad-CRC discards on every ingress port lost 321 of 384

@@ -5,7 +5,8 @@ bind akm_cell_buffer akm_cell_buffer_checker #(
     .Capacity(Capacity),
     .OutputMode(OutputMode),
     .WriterPhaseOffset(WriterPhaseOffset),
-    .ReaderPhaseOffset(ReaderPhaseOffset)
+    .ReaderPhaseOffset(ReaderPhaseOffset),
+    .TagWidth(TagWidth)
 ) u_checker (.*);
 
 bind akm_fabric akm_fabric_checker #(
@@ -14,6 +15,7 @@ bind akm_fabric akm_fabric_checker #(
     .K(K)
 ) u_fabric_checker (.*);
 
+<<<<<<< HEAD
 bind akm_input_module akm_voq_order_checker #(
     .Modules(Modules),
     .Ports  (Ports),
@@ -22,4 +24,13 @@ bind akm_input_module akm_voq_order_checker #(
     .clk         (clk),
     .rst         (rst),
     .s_axis_tdata(s_axis_tdata)
+=======
+bind akm_fabric akm_credit_pair_checker #(
+    .N(N),
+    .M(M),
+    .K(K)
+) u_credit_pair_checker (
+    .clk(clk),
+    .rst(fault_rst)
+>>>>>>> fbuf
 );
