@@ -15,6 +15,7 @@ dv/bind/akm_fault_manager_checker.sv
 dv/bind/akm_ingress_port_checker.sv
 dv/bind/akm_link_receiver_checker.sv
 dv/bind/akm_voq_manager_checker.sv
+-F dv/cover/cover.f
 dv/model/akm_model_pkg.sv
 dv/model/akm_schedule_checker.sv
 dv/tb/akm_regs_dpi.c

@@ -21,5 +21,6 @@ rtl/common/akm_cell_buffer_read_stage.sv
 rtl/common/akm_cell_buffer_monitor.sv
 rtl/common/akm_cell_buffer.sv
 dv/bind/akm_cell_buffer_checker.sv
+-F dv/cover/buffer.f
 dv/unit/cell_buffer/tb_cell_buffer_pkg.sv
 dv/unit/cell_buffer/tb_cell_buffer.sv

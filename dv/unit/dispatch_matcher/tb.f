@@ -9,5 +9,6 @@ rtl/im/akm_matcher_crrd_grant.sv
 rtl/im/akm_matcher_cmsd_grant.sv
 rtl/im/akm_dispatch_matcher.sv
 dv/bind/akm_dispatch_matcher_checker.sv
+-F dv/cover/matcher.f
 dv/unit/dispatch_matcher/tb_dispatch_matcher_pkg.sv
 dv/unit/dispatch_matcher/tb_dispatch_matcher.sv

@@ -1,0 +1,127 @@
+module akm_phase2_cover
+  import akm_pkg::*;
+#(
+    parameter int Links  = 8,
+    parameter int Scheme = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [SlotCycleWidth-1:0] slot_cycle,
+    input logic [         Links-1:0] request_valid,
+    input logic [         Links-1:0] link_regular_q,
+    input logic [         Links-1:0] link_open,
+    input logic [         Links-1:0] link_taken,
+    input logic [         Links-1:0] grant_error,
+    input logic [         Links-1:0] match_valid,
+    input logic [         Links-1:0] match_kept
+);
+
+  localparam int LinkCountWidth = $clog2(Links + 1);
+  localparam logic [SlotCycleWidth-1:0] CheckCycle = SlotCycleWidth'(GrantCycle + 1);
+  localparam logic [SlotCycleWidth-1:0] ResolveCycle = SlotCycleWidth'(GrantCycle + 2);
+  localparam logic [SlotCycleWidth-1:0] LastCycle = SlotCycleWidth'(LastSlotCycle);
+
+  typedef enum logic [1:0] {
+    OutcomeAllGranted = 2'd0,
+    OutcomeSomeLost   = 2'd1,
+    OutcomeAllLost    = 2'd2
+  } outcome_e;
+
+  typedef enum logic [1:0] {
+    OpenNone      = 2'd0,
+    OpenAllTaken  = 2'd1,
+    OpenSomeTaken = 2'd2,
+    OpenNoneTaken = 2'd3
+  } open_e;
+
+  logic     [         Links-1:0] link_open_q;
+  logic                          resolve;
+  logic                          any_request;
+  outcome_e                      request_outcome;
+  open_e                         open_outcome;
+  logic                          grant_check;
+  logic                          slot_end;
+  logic     [LinkCountWidth-1:0] request_count;
+  logic     [LinkCountWidth-1:0] dropped_count;
+  logic     [LinkCountWidth-1:0] error_count;
+
+  // open grants are seen in cycle 5 and resolved in cycle 6
+  always_ff @(posedge clk) begin
+    if (rst) link_open_q <= '0;
+    else if (slot_cycle == CheckCycle) link_open_q <= link_open;
+  end
+
+  assign resolve       = (slot_cycle == ResolveCycle);
+  assign any_request   = (request_valid != '0);
+  assign grant_check   = (slot_cycle == CheckCycle);
+  assign slot_end      = (slot_cycle == LastCycle) && (match_valid != '0);
+
+  assign request_count = LinkCountWidth'($countones(request_valid));
+  assign dropped_count = LinkCountWidth'($countones(match_valid & ~match_kept));
+  assign error_count   = LinkCountWidth'($countones(grant_error));
+
+  always_comb begin
+    if (link_regular_q == request_valid) request_outcome = OutcomeAllGranted;
+    else if (link_regular_q == '0) request_outcome = OutcomeAllLost;
+    else request_outcome = OutcomeSomeLost;
+
+    if (link_open_q == '0) open_outcome = OpenNone;
+    else if ((link_open_q & ~link_taken) == '0) open_outcome = OpenAllTaken;
+    else if ((link_open_q & link_taken) == '0) open_outcome = OpenNoneTaken;
+    else open_outcome = OpenSomeTaken;
+  end
+
+  covergroup cg_phase2 @(posedge clk);
+    option.per_instance = 0;
+
+    scheme: coverpoint Scheme iff (!rst && resolve && any_request) {
+      bins crrd = {SchemeCrrd}; bins cmsd = {SchemeCmsd}; bins crrd_og = {SchemeCrrdOg};
+    }
+
+    requests: coverpoint request_count iff (!rst && resolve) {
+      bins none = {0}; bins some = {[1 : Links - 1]}; bins all = {Links};
+    }
+
+    outcome: coverpoint request_outcome iff (!rst && resolve && any_request) {
+      bins all_granted = {OutcomeAllGranted};
+      bins some_lost = {OutcomeSomeLost};
+      bins all_lost = {OutcomeAllLost};
+    }
+
+    scheme_x_outcome: cross scheme, outcome;
+  endgroup
+
+  covergroup cg_open_grant @(posedge clk);
+    option.per_instance = 0;
+
+    open_grants: coverpoint open_outcome iff (!rst && resolve && Scheme == SchemeCrrdOg) {
+      bins none = {OpenNone};
+      bins all_taken = {OpenAllTaken};
+      bins some_unused = {OpenSomeTaken};
+      bins all_unused = {OpenNoneTaken};
+    }
+  endgroup
+
+  covergroup cg_dropped_match @(posedge clk);
+    option.per_instance = 0;
+
+    dropped: coverpoint dropped_count iff (!rst && slot_end && Scheme == SchemeCrrdOg) {
+      bins none = {0}; bins one = {1}; bins several = {[2 : Links]};
+    }
+  endgroup
+
+  covergroup cg_grant_error @(posedge clk);
+    option.per_instance = 0;
+
+    grant_errors: coverpoint error_count iff (!rst && grant_check) {
+      bins none = {0}; bins one = {1}; bins several = {[2 : Links]};
+    }
+  endgroup
+
+  cg_phase2 phase2_cover = new();
+  cg_open_grant open_grant_cover = new();
+  cg_dropped_match dropped_match_cover = new();
+  cg_grant_error grant_error_cover = new();
+
+endmodule
