@@ -10,7 +10,7 @@ JOBS        ?= $(shell nproc)
 
 all: ci
 
-ci: lint elab formal test mutants
+ci: lint elab formal test mutants coverage
 
 tools:
 	@for tool in $(REQUIRED_TOOLS) verilator slang python3; do \

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Runs the ci rows of the test table in Verilator with line and branch
-coverage, merges the results and reports the RTL's coverage per file."""
+"""Runs the ci rows of the test table in Verilator with line, branch and
+covergroup coverage, merges the results and reports them against the targets."""
 
 import argparse
 import collections
@@ -70,25 +70,41 @@ def run(row, binary, data_dir, timeout):
         status = "timeout"
     text = log.read_text(errors="replace")
     passed = status == 0 and PASS_LINE.search(text) and not FAIL_LINE.search(text)
-    return bool(passed), status, log
+    return bool(passed), status, log, data.exists()
 
 
 def read_exclusions(path):
-    excluded = {}
+    """Line ranges per file and cover bins by name, each with its reason."""
+    ranges, bins = [], {}
+    if not pathlib.Path(path).exists():
+        return ranges, bins
     for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
         place, _, reason = (field.strip() for field in line.partition("|"))
-        name, _, lines = place.partition(":")
-        if not reason or not lines:
-            sys.exit(f"{path}:{number}: expected FILE:FIRST[-LAST] | REASON")
+        if not place or not reason:
+            sys.exit(f"{path}:{number}: expected FILE:FIRST[-LAST] | REASON or BIN | REASON")
+        name, colon, lines = place.partition(":")
+        if not colon:
+            bins[place] = number
+            continue
         first, _, last = lines.partition("-")
-        excluded.setdefault(name, set()).update(range(int(first), int(last or first) + 1))
-    return excluded
+        if not first.isdigit() or not (last or first).isdigit():
+            sys.exit(f"{path}:{number}: bad line range {lines}")
+        ranges.append((name, int(first), int(last or first), number))
+    return ranges, bins
 
 
-def read_info(path, excluded):
+def excluded_line(ranges, name, line, used):
+    for file_name, first, last, number in ranges:
+        if file_name == name and first <= line <= last:
+            used.add(number)
+            return True
+    return False
+
+
+def read_info(path, ranges, used):
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     current = None
@@ -98,12 +114,49 @@ def read_info(path, excluded):
             current = os.path.relpath(value)
         elif tag in ("DA", "BRDA"):
             fields = value.split(",")
-            if int(fields[0]) in excluded.get(current, ()):
+            if excluded_line(ranges, current, int(fields[0]), used):
                 continue
             hits = int(fields[-1]) if fields[-1] != "-" else 0
             table = lines if tag == "DA" else branches
             table[current][tuple(fields[:-1])] = hits
     return lines, branches
+
+
+def read_cover_bins(path):
+    """Hit count of every covergroup bin in a merged Verilator data file, by
+    group.point.bin, with ignore and illegal bins left out."""
+    counts = collections.Counter()
+    for entry in pathlib.Path(path).read_text(errors="replace").splitlines():
+        if not entry.startswith("C '"):
+            continue
+        key, _, hits = entry[3:].rpartition("' ")
+        fields = dict(field.partition("\x02")[::2] for field in key.split("\x01") if field)
+        if fields.get("t") != "covergroup":
+            continue
+        if fields.get("bin_type") in ("ignore", "illegal"):
+            continue
+        counts[fields["h"]] += int(hits)
+    return counts
+
+
+def report_cover(counts, excluded_bins, used_bins):
+    groups = collections.defaultdict(list)
+    for name, hits in sorted(counts.items()):
+        if name in excluded_bins:
+            used_bins.add(name)
+            continue
+        groups[name.split(".", 1)[0]].append((name, hits))
+    print(f"{'cover group':48} {'bins hit':>18}")
+    unhit = []
+    for group, entries in groups.items():
+        hit = sum(1 for _, hits in entries if hits)
+        print(f"{group:48} {hit:5}/{len(entries):<5} {percent(hit, len(entries)):5.1f}%")
+        unhit += [name for name, hits in entries if not hits]
+    for name in unhit:
+        print(f"  unhit: {name}")
+    total = sum(len(entries) for entries in groups.values())
+    print(f"{'total':48} {total - len(unhit):5}/{total:<5}")
+    return total, unhit
 
 
 def percent(hit, total):
@@ -134,11 +187,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--work", default="build/coverage")
-    parser.add_argument("--group", default="ci")
+    parser.add_argument("--group", action="append", default=[])
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     args = parser.parse_args()
+    start = time.monotonic()
 
-    rows = parse_table(args.table, {args.group})
+    rows = parse_table(args.table, set(args.group or ["ci"]))
     if not rows:
         sys.exit("no test selected")
     work = pathlib.Path(args.work).resolve()
@@ -161,7 +215,7 @@ def main():
               f"{key[1]} {' '.join(key[2])}  ({builds[key] / 'build.log'})", flush=True)
 
     # runs
-    failed = 0
+    failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for row in rows:
@@ -173,10 +227,20 @@ def main():
                 print(f"{'NOT BUILT':16} {row['name']}")
                 failed += 1
         for future in concurrent.futures.as_completed(futures):
-            passed, status, log = future.result()
-            failed += not passed
-            verdict = "ok" if passed else f"FAIL ({status})"
-            print(f"{verdict:16} {futures[future]['name']}  ({log})", flush=True)
+            row = futures[future]
+            passed, status, log, wrote = future.result()
+            if row["expect"] == "known-failure":
+                verdict = "UNEXPECTED PASS" if passed else "known failure"
+                failed += passed
+                known += not passed
+            else:
+                verdict = "ok" if passed else f"FAIL ({status})"
+                failed += not passed
+            # a run that writes no data would lower the figures unseen
+            if not wrote:
+                verdict += ", no data"
+                failed += row["expect"] == "pass" and passed
+            print(f"{verdict:16} {row['name']}  ({log})", flush=True)
 
     # merge and report the RTL only
     data = sorted(data_dir.glob("*.dat"))
@@ -190,16 +254,30 @@ def main():
                     "--annotate-min", "1", str(merged)], check=True,
                    stdout=subprocess.DEVNULL)
 
-    excluded = read_exclusions(args.exclusions) if pathlib.Path(args.exclusions).exists() else {}
-    lines, branches = read_info(info, excluded)
+    ranges, excluded_bins = read_exclusions(args.exclusions)
+    used_lines, used_bins = set(), set()
+    lines, branches = read_info(info, ranges, used_lines)
     rtl_files = sorted(str(path) for path in pathlib.Path("rtl").rglob("*.sv"))
     line_percent, branch_percent = report(lines, branches, rtl_files)
     unmeasured = [name for name in rtl_files if name not in lines and name not in branches]
-    met = line_percent >= TARGET and branch_percent >= TARGET
+    print()
+    bins_total, unhit = report_cover(read_cover_bins(merged), excluded_bins, used_bins)
 
-    print(f"{len(rows) - failed} of {len(rows)} runs passed, {len(unmeasured)} RTL files "
-          f"without coverage data, target {TARGET:.0f}% {'met' if met else 'not met'}")
+    # an exclusion that matches nothing is stale
+    stale = [f"{args.exclusions}:{number}" for *_, number in ranges if number not in used_lines]
+    stale += [f"{args.exclusions}:{number}" for name, number in excluded_bins.items()
+              if name not in used_bins]
+    for place in stale:
+        print(f"exclusion matches nothing: {place}")
+
+    met = (line_percent >= TARGET and branch_percent >= TARGET and bins_total > 0
+           and not unhit and not stale)
+    print(f"{len(rows) - failed - known} of {len(rows)} runs passed ({known} known failures), "
+          f"{len(unmeasured)} RTL files without coverage data, lines {line_percent:.1f}%, "
+          f"branches {branch_percent:.1f}%, {len(unhit)} of {bins_total} cover bins unhit, "
+          f"target {'met' if met else 'not met'}")
     print(f"annotated sources in {work / 'annotated'}")
+    print(f"coverage took {time.monotonic() - start:.0f} s")
     return 0 if failed == 0 and met else 1
 
 
