@@ -1,6 +1,10 @@
 #include <string.h>
 
-#include "akm_regs.h"
+#include "../../sw/akm_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
 
 #define ENTRY(name) {#name, name},
 
@@ -110,6 +114,40 @@ static const struct {
     ENTRY(AKM_LOG_OVERFLOW)
     ENTRY(AKM_LOG_POP)
     ENTRY(AKM_LOG_ENTRIES)
+    /* log fields, event codes and further counters */
+    ENTRY(AKM_STATUS_DRAINED_SHIFT)
+    ENTRY(AKM_RESYNC_SCOPE_PORT)
+    ENTRY(AKM_RESYNC_SCOPE_OM)
+    ENTRY(AKM_RESYNC_SCOPE_ALL)
+    ENTRY(AKM_IND_SET_SHIFT)
+    ENTRY(AKM_IND_POINTER_MODULE_SHIFT)
+    ENTRY(AKM_INGRESS_CRC_DROPS)
+    ENTRY(AKM_LINK_CRC)
+    ENTRY(AKM_LINK_LOST)
+    ENTRY(AKM_LINK_UNEXPECTED)
+    ENTRY(AKM_FAULT_GRANT_PARITY)
+    ENTRY(AKM_FAULT_ACCEPT_MISMATCH)
+    ENTRY(AKM_FAULT_CREDIT_PARITY)
+    ENTRY(AKM_FAULT_EVENT_OVERFLOW)
+    ENTRY(AKM_LOG_ENTRY_BASE)
+    ENTRY(AKM_LOG_SLOT_SHIFT)
+    ENTRY(AKM_LOG_SLOT_MASK)
+    ENTRY(AKM_LOG_CODE_SHIFT)
+    ENTRY(AKM_LOG_CODE_MASK)
+    ENTRY(AKM_LOG_LOCATION_SHIFT)
+    ENTRY(AKM_LOG_LOCATION_MASK)
+    ENTRY(AKM_LOG_DETAIL_SHIFT)
+    ENTRY(AKM_LOG_DETAIL_MASK)
+    ENTRY(AKM_EV_INGRESS_CRC)
+    ENTRY(AKM_EV_GRANT_PARITY)
+    ENTRY(AKM_EV_CREDIT_PARITY)
+    ENTRY(AKM_EV_LINK_CRC)
+    ENTRY(AKM_EV_LINK_SIDEBAND)
+    ENTRY(AKM_EV_LINK_LOST)
+    ENTRY(AKM_EV_LINK_UNEXPECTED)
+    ENTRY(AKM_EV_RESYNC_TIMEOUT)
+    ENTRY(AKM_EV_CM_MASK_AUTO)
+    ENTRY(AKM_EV_CM_THRESHOLD)
 };
 
 /* value of a numeric definition of the register header, or 0 when it has none by that name */
@@ -138,3 +176,7 @@ unsigned akm_regs_ind_matcher(int set, int im, int kind, int index) {
 unsigned akm_regs_ind_central(int set, int cm, int om) { return AKM_IND_CENTRAL(set, cm, om); }
 
 unsigned akm_regs_ind_log(int offset) { return AKM_IND_LOG(offset); }
+
+#ifdef __cplusplus
+}
+#endif
