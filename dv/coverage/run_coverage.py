@@ -201,46 +201,45 @@ def main():
     for old in data_dir.glob("*.dat"):
         old.unlink()
 
-    # one build per file list, top and parameter set
-    builds = {}
+    # one build per file list, top and parameter set, whose rows start as soon as it is built
+    builds = collections.defaultdict(list)
     for row in rows:
-        key = (row["filelist"], row["top"], split_options(row["options"])[0])
-        builds.setdefault(key, work / f"build{len(builds)}")
+        builds[(row["filelist"], row["top"], split_options(row["options"])[0])].append(row)
+    directories = {key: work / f"build{index}" for index, key in enumerate(builds)}
     build_jobs = max(1, args.jobs // len(builds))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        built = dict(zip(builds, pool.map(lambda key: build(key, builds[key], build_jobs),
-                                          builds)))
-    for key, (ok, seconds) in built.items():
-        print(f"{'built' if ok else 'BUILD FAILED':16} {seconds:7.1f} s  "
-              f"{key[1]} {' '.join(key[2])}  ({builds[key] / 'build.log'})", flush=True)
-
-    # runs
     failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for row in rows:
-            key = (row["filelist"], row["top"], split_options(row["options"])[0])
-            if built[key][0]:
-                futures[pool.submit(run, row, builds[key] / "sim", data_dir,
-                                    args.timeout)] = row
-            else:
-                print(f"{'NOT BUILT':16} {row['name']}")
-                failed += 1
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            passed, status, log, wrote = future.result()
-            if row["expect"] == "known-failure":
-                verdict = "UNEXPECTED PASS" if passed else "known failure"
-                failed += passed
-                known += not passed
-            else:
-                verdict = "ok" if passed else f"FAIL ({status})"
-                failed += not passed
-            # a run that writes no data would lower the figures unseen
-            if not wrote:
-                verdict += ", no data"
-                failed += row["expect"] == "pass" and passed
-            print(f"{verdict:16} {row['name']}  ({log})", flush=True)
+        pending = {pool.submit(build, key, directories[key], build_jobs): key for key in builds}
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                task = pending.pop(future)
+                if isinstance(task, tuple):
+                    ok, seconds = future.result()
+                    print(f"{'built' if ok else 'BUILD FAILED':16} {seconds:7.1f} s  {task[1]} "
+                          f"{' '.join(task[2])}  ({directories[task] / 'build.log'})", flush=True)
+                    for row in builds[task]:
+                        if ok:
+                            pending[pool.submit(run, row, directories[task] / "sim", data_dir,
+                                                args.timeout)] = row
+                        else:
+                            print(f"{'NOT BUILT':16} {row['name']}")
+                            failed += 1
+                    continue
+                row = task
+                passed, status, log, wrote = future.result()
+                if row["expect"] == "known-failure":
+                    verdict = "UNEXPECTED PASS" if passed else "known failure"
+                    failed += passed
+                    known += not passed
+                else:
+                    verdict = "ok" if passed else f"FAIL ({status})"
+                    failed += not passed
+                # a run that writes no data would lower the figures unseen
+                if not wrote:
+                    verdict += ", no data"
+                    failed += row["expect"] == "pass" and passed
+                print(f"{verdict:16} {row['name']}  ({log})", flush=True)
 
     # merge and report the RTL only
     data = sorted(data_dir.glob("*.dat"))
