@@ -53,7 +53,7 @@ module akm_secded_cover
       bins one = {1}; bins several = {[2 : Readers]};
     }
 
-    buffer_x_event: cross buffer, worst_event;
+    buffer_x_event: cross buffer, ecc_event;
   endgroup
 
   cg_secded secded_cover = new();

@@ -51,7 +51,9 @@ def build(key, directory, build_jobs):
     start = time.monotonic()
     with open(directory / "build.log", "w") as log:
         status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
-    return status == 0, time.monotonic() - start
+    # a cover construct that Verilator skips would leave its bins out of the count unseen
+    skipped = "%Warning-COVERIGN" in (directory / "build.log").read_text(errors="replace")
+    return status == 0 and not skipped, time.monotonic() - start
 
 
 def run(row, binary, data_dir, timeout):
