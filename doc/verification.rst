@@ -1233,14 +1233,23 @@ Coverage
 ``make coverage`` builds every row of ``dv/tests.txt`` in group ``ci`` in
 Verilator 5.052 with ``--binary --timing --assert --coverage-line
 --coverage-user``, runs the rows in parallel, merges their data with
-``verilator_coverage`` and reports line and branch coverage of each file
-under ``rtl/`` and in total, against the target of 90% for each. Each
-distinct file list, top and parameter set is built once, and the C++ is
-compiled without optimization because the runs are short. A row that fails
-in Verilator is reported as a failure and fails the target, as does a total
-below 90%. Files under ``rtl/`` that no ``ci`` row builds are listed with no
-data. Testbench code under ``dv/`` is not counted. The run writes annotated
-sources to ``build/coverage/annotated``.
+``verilator_coverage`` and reports three figures: line and branch coverage
+of each file under ``rtl/`` and in total, and the hit count of every bin of
+the cover points below. Each distinct file list, top and parameter set is
+built once, and the C++ is compiled without optimization because the runs
+are short. Testbench code under ``dv/`` is not counted. The run writes
+annotated sources to ``build/coverage/annotated``.
+
+The target is met when all of the following hold:
+
+* total line coverage and total branch coverage are each 90% or more,
+* every cover bin that is not excluded was hit at least once,
+* every row expected to pass passed and wrote its data, and every
+  known-failure row failed (as in ``make test``),
+* every exclusion matched a line or a bin.
+
+Files under ``rtl/`` that no ``ci`` row builds are listed with no data.
+``make coverage`` is part of ``make ci``, after the mutants.
 
 The options of the test table map to Verilator as follows.
 
@@ -1260,17 +1269,156 @@ The options of the test table map to Verilator as follows.
        ``--x-assign unique --x-initial unique``, so every register of the
        model starts random, not only those of ``M``
 
-Exclusions would go in ``dv/coverage/exclusions.txt``, one
-``FILE:FIRST[-LAST] | reason`` per line. There are none.
+Exclusions
+~~~~~~~~~~
 
-A complete run of ``make coverage`` has not yet finished on this machine.
-Under the load of other jobs its builds had not completed after 30
-minutes, so no total is recorded here. The rows of the cell buffer
-testbench at the default and ``N = 3`` sizes (24 of its 35 rows),
-built with the same options and merged, all passed and gave the figures
-below. The OM rows and the rows of the other testbenches are not in them.
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, as
+``FILE:FIRST[-LAST] | reason`` for lines and branches of an RTL file, or as
+``GROUP.POINT.BIN | reason`` for a cover bin. An exclusion without a reason
+stops the run. Code is excluded only where the specification makes it
+unreachable, never to reach the target. There are no exclusions.
 
-.. list-table:: Cell buffer rows at the default and N = 3 sizes
+Verilator ignores ``binsof`` in a cross, so an ``ignore_bins`` of a cross
+is still counted there. A cross combination that the specification rules
+out must therefore also be listed as an excluded bin. None of the crosses
+below has such a combination.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups in collector modules under ``dv/cover``.
+Each collector is bound into one RTL module, reads its signals without
+driving any, and samples on the rising clock edge outside reset. The bind
+files are listed in every top-level file list (``dv/cover/cover.f``), and
+the cell buffer and dispatch matcher unit file lists take the collector of
+their own unit (``buffer.f`` and ``matcher.f``). The bins of a covergroup
+are merged over every instance and every build, so a bin needs one hit in
+any row. The simulator compiles the collectors too, so ``make test`` runs
+them, but only the Verilator data are counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 28 28
+
+   * - group and point
+     - sampled
+     - bins
+     - meaning
+   * - ``cg_matcher.scheme``
+     - dispatch matcher, cycle 7 of a slot with a link enabled
+     - ``crrd``, ``cmsd``, ``crrd_og``
+     - the build of the matcher
+   * - ``cg_matcher.iterations``
+     - same
+     - ``one`` to ``four``
+     - iterations in force for the slot
+   * - ``cg_matcher.eligible``
+     - same, count taken from the slot sample of cycle 0
+     - ``none``, ``one``, ``up_to_links`` (2 to L), ``beyond_links``
+       (L+1 to all VOQs)
+     - VOQs eligible to request in the slot
+   * - ``cg_matcher.matched``
+     - same
+     - ``none``, ``some``, ``all``
+     - links matched at the end of phase 1
+   * - ``cg_matcher.scheme_x_iterations``, ``iterations_x_matched``
+     - same
+     - every pair
+     - each build at each iteration count, and each outcome at each count
+   * - ``cg_phase2.requests``
+     - VOQ manager phase 2, cycle 6
+     - ``none``, ``some``, ``all``
+     - links that sent a request in cycle 0
+   * - ``cg_phase2.outcome``, ``scheme_x_outcome``
+     - same, with a request
+     - ``all_granted``, ``some_lost``, ``all_lost``, crossed with the build
+     - regular grants against the requests
+   * - ``cg_open_grant.open_grants``
+     - same, CRRD-OG only
+     - ``none``, ``all_taken``, ``some_unused``, ``all_unused``
+     - open grants received and whether a VOQ took each one
+   * - ``cg_dropped_match.dropped``
+     - VOQ manager, cycle 7 with a phase-1 match, CRRD-OG only
+     - ``none``, ``one``, ``several``
+     - phase-1 matches dropped because an open grant took the VOQ's last
+       cell or credit
+   * - ``cg_grant_error.grant_errors``
+     - VOQ manager, cycle 5
+     - ``none``, ``one``, ``several``
+     - grants refused for parity or for not fitting the request
+   * - ``cg_secded.buffer``, ``ecc_event``, ``buffer_x_event``
+     - cell buffer, every cycle with an ECC event on a read port
+     - ``input_module``, ``output_module``, crossed with ``one_word``,
+       ``several_words`` (two or more words corrected in one beat),
+       ``uncorrected``
+     - worst SECDED result of the cycle in each buffer kind
+   * - ``cg_secded.readers``
+     - same
+     - ``one``, ``several``
+     - read ports with an ECC event in the same cycle
+   * - ``cg_mask.masked_modules``
+     - fault manager, each mask broadcast
+     - ``none``, ``one``, ``several``
+     - CMs masked by the broadcast value
+   * - ``cg_mask.source``
+     - same, with a CM masked
+     - ``software``, ``auto``, ``both``
+     - which mask holds the masked CMs
+   * - ``cg_mask.change``
+     - same
+     - ``mask``, ``unmask``
+     - whether the broadcast masks a further CM or only unmasks
+   * - ``cg_auto_mask.auto_masked``, ``threshold_only``
+     - fault manager, each threshold crossing
+     - ``seen``
+     - a crossing that masks its CM, and one that does not because the CM is
+       already masked or the limit of automatic masks is reached
+   * - ``cg_resync.scope``
+     - VOQ manager, each resync update
+     - ``one_port``, ``one_module``, ``all_ports``
+     - scope of the update
+   * - ``cg_resync.frozen``
+     - VOQ manager, cycle 7
+     - ``none``, ``one``, ``several``, ``all``
+     - VOQs of the IM frozen for a resync
+   * - ``cg_resync.by_reply``, ``by_timeout``
+     - VOQ manager, every cycle
+     - ``ended``
+     - a freeze ended by a reply, and one restarted by the timeout
+   * - ``cg_resync_race.at_freeze``, ``while_frozen``, ``epoch_stale``
+     - VOQ manager, every cycle
+     - ``seen``
+     - a credit return with good parity and source that arrives in the
+       cycle its VOQ freezes, while it is frozen, or with an old epoch
+   * - ``cg_egress.stalled_ports``, ``moving_ports``,
+       ``stalled_x_moving``
+     - top level, every cycle
+     - ``none``, ``one``, ``several`` stalled (``tvalid`` high with
+       ``tready`` low), crossed with ``none`` or ``some`` ports transferring
+     - egress stalls, including one stalled port while others deliver
+   * - ``cg_stall_length.length``
+     - top level, the cycle a stall ends, lowest such port
+     - ``one_cycle``, ``within_slot`` (2 to 7), ``several_slots`` (8 to 63),
+       ``many_slots`` (64 or more)
+     - length of an egress stall in cycles
+
+Results
+~~~~~~~
+
+A complete run of ``make coverage`` over the whole ``ci`` group has not been
+made, so its total and its run time are not known. The fault testbench does
+not yet build in Verilator 5.052 (an internal error of Verilator in
+``tb_faults.sv``), so its 20 ``ci`` rows give no coverage, and whether the
+other top-level testbenches pass in Verilator has not been seen.
+
+The unit rows were measured alone: the 37 ``ci`` rows of the cell buffer
+testbench and the 30 of the dispatch matcher testbench, built by the script
+of ``make coverage`` from a table of these rows only, with the options
+above, and merged and counted by its functions. Every one of the 67 rows
+passed. The SECDED cross was not yet in these builds, so the six
+bins of ``cg_secded.buffer_x_event`` were not measured.
+
+.. list-table:: Cell buffer and dispatch matcher rows
    :header-rows: 1
 
    * - file
@@ -1278,19 +1426,25 @@ below. The OM rows and the rows of the other testbenches are not in them.
      - branches
    * - ``akm_cell_buffer.sv``
      - 144 of 144 (100%)
-     - 179 of 179 (100%)
+     - 78 of 78 (100%)
    * - ``akm_cell_buffer_free_list.sv``
-     - 14 of 14 (100%)
-     - 14 of 14 (100%)
-   * - ``akm_cell_buffer_lists.sv``
      - 28 of 28 (100%)
-     - 35 of 35 (100%)
+     - 37 of 37 (100%)
+   * - ``akm_cell_buffer_lists.sv``
+     - 36 of 36 (100%)
+     - 44 of 44 (100%)
    * - ``akm_cell_buffer_monitor.sv``
-     - 115 of 132 (87.1%)
-     - 126 of 144 (87.5%)
+     - 143 of 143 (100%)
+     - 151 of 157 (96.2%)
    * - ``akm_cell_buffer_read_stage.sv``
      - 28 of 28 (100%)
+     - 36 of 36 (100%)
+   * - ``akm_regfile.sv``
+     - 21 of 21 (100%)
+     - 23 of 23 (100%)
+   * - ``akm_rr_arbiter.sv``
      - 14 of 14 (100%)
+     - 15 of 15 (100%)
    * - ``akm_secded_dec.sv``
      - 11 of 11 (100%)
      - 3 of 3 (100%)
@@ -1299,10 +1453,34 @@ below. The OM rows and the rows of the other testbenches are not in them.
      - 1 of 1 (100%)
    * - ``akm_slot_timer.sv``
      - 7 of 7 (100%)
-     - 4 of 4 (100%)
+     - 9 of 9 (100%)
+   * - ``akm_sram_sp.sv``
+     - 7 of 7 (100%)
+     - 9 of 9 (100%)
+   * - ``akm_dispatch_matcher.sv``
+     - 31 of 31 (100%)
+     - 35 of 35 (100%)
+   * - ``akm_matcher_cmsd_grant.sv``
+     - 14 of 14 (100%)
+     - 15 of 15 (100%)
+   * - ``akm_matcher_pointers.sv``
+     - 135 of 135 (100%)
+     - 169 of 169 (100%)
    * - total
-     - 351 of 368 (95.4%)
-     - 376 of 394 (95.4%)
+     - 623 of 623 (100%)
+     - 625 of 631 (99.0%)
+
+The six missed branches of ``akm_cell_buffer_monitor.sv`` are parts of the
+event records of a double allocation, a double free, a conservation fault
+and an empty read, whose lines were all reached. ``akm_matcher_crrd_grant.sv``
+gives no data because it only connects ports to an arbiter instance. All 38
+bins of ``cg_matcher`` and the 7 measured bins of ``cg_secded`` were hit.
+The other cover groups sit in the top level and were not measured.
+
+Each unit build took 2.5 to 11.5 minutes on one thread of the shared
+machine under the load of other jobs, and the 67 rows took about 15 minutes
+on one job. One build of the 16-port top-level testbench had not finished
+its C++ compilation after 40 minutes on one thread.
 
 Formal proofs
 -------------
