@@ -83,7 +83,7 @@ Not built or not run
   groups of phase 2, masking, resynchronization and egress stalls sit in the
   top level and have no figures yet. The 67 unit rows of the cell buffer and
   the dispatch matcher gave 100% of lines and 99.0% of branches of their
-  files, with every measured cover bin hit.
+  files, and the 51 bins of the matcher and buffer cover groups were all hit.
 * The regression holds six 64-port builds (``tb_fabric`` and ``tb_faults``
   at ``N = M = K = 8``, 17 rows). None has been built or run in Verilator,
   and a 16-port top-level build took over 40 minutes on one thread, so they

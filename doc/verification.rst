@@ -1415,8 +1415,10 @@ The unit rows were measured alone: the 37 ``ci`` rows of the cell buffer
 testbench and the 30 of the dispatch matcher testbench, built by the script
 of ``make coverage`` from a table of these rows only, with the options
 above, and merged and counted by its functions. Every one of the 67 rows
-passed. The SECDED cross was not yet in these builds, so the six
-bins of ``cg_secded.buffer_x_event`` were not measured.
+passed. The SECDED cross was not yet in these builds. It was measured
+afterwards on its own, from new builds of the two buffer kinds running
+``buffer_im_sbe``, ``buffer_im_dbe``, ``buffer_om_sbe`` and
+``buffer_om_dbe``, which hit all 13 bins of ``cg_secded``.
 
 .. list-table:: Cell buffer and dispatch matcher rows
    :header-rows: 1
@@ -1474,7 +1476,7 @@ The six missed branches of ``akm_cell_buffer_monitor.sv`` are parts of the
 event records of a double allocation, a double free, a conservation fault
 and an empty read, whose lines were all reached. ``akm_matcher_crrd_grant.sv``
 gives no data because it only connects ports to an arbiter instance. All 38
-bins of ``cg_matcher`` and the 7 measured bins of ``cg_secded`` were hit.
+bins of ``cg_matcher`` and all 13 of ``cg_secded`` were hit.
 The other cover groups sit in the top level and were not measured.
 
 Each unit build took 2.5 to 11.5 minutes on one thread of the shared
