@@ -78,16 +78,17 @@ Not built or not run
 * ``make coverage`` has not completed a full run, so the coverage target
   and the run time of ``make ci`` with coverage are unknown. The fault
   testbench does not build in Verilator 5.052 (an internal error of
-  Verilator), so its 20 ``ci`` rows give no coverage, and the other
+  Verilator), so its 26 ``ci`` rows give no coverage, and the other
   top-level testbenches have not been seen to pass in Verilator. The cover
   groups of phase 2, masking, resynchronization and egress stalls sit in the
   top level and have no figures yet. The 67 unit rows of the cell buffer and
   the dispatch matcher gave 100% of lines and 99.0% of branches of their
   files, and the 51 bins of the matcher and buffer cover groups were all hit.
 * The regression holds six 64-port builds (``tb_fabric`` and ``tb_faults``
-  at ``N = M = K = 8``, 17 rows). None has been built or run in Verilator,
-  and a 16-port top-level build took over 40 minutes on one thread, so they
-  may not fit the half hour of ``make ci``.
+  at ``N = M = K = 8``, 18 rows). None has been built or run in Verilator,
+  and a 16-port top-level build had not finished its C++ compilation after
+  22 minutes on one thread, so they may not fit the half hour of
+  ``make ci``.
 * The proofs are bounded for the cell buffer (input-module mode to 32
   cycles, output-module mode to 26) and for the check that the VOQ manager
   never reads an empty VOQ (48 cycles). Per-VOQ order from admission to

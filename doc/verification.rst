@@ -1408,7 +1408,7 @@ Results
 A complete run of ``make coverage`` over the whole ``ci`` group has not been
 made, so its total and its run time are not known. The fault testbench does
 not yet build in Verilator 5.052 (an internal error of Verilator in
-``tb_faults.sv``), so its 20 ``ci`` rows give no coverage, and whether the
+``tb_faults.sv``), so its 26 ``ci`` rows give no coverage, and whether the
 other top-level testbenches pass in Verilator has not been seen.
 
 The unit rows were measured alone: the 37 ``ci`` rows of the cell buffer
@@ -1481,8 +1481,9 @@ The other cover groups sit in the top level and were not measured.
 
 Each unit build took 2.5 to 11.5 minutes on one thread of the shared
 machine under the load of other jobs, and the 67 rows took about 15 minutes
-on one job. One build of the 16-port top-level testbench had not finished
-its C++ compilation after 40 minutes on one thread.
+on one job. One build of the 16-port top-level testbench was stopped unfinished after
+22 minutes of C++ compilation on one thread, so no top-level row has run in
+Verilator with coverage.
 
 Formal proofs
 -------------
