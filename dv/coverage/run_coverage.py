@@ -197,6 +197,7 @@ def main():
     rows = parse_table(args.table, set(args.group or ["ci"]))
     if not rows:
         sys.exit("no test selected")
+    ranges, excluded_bins = read_exclusions(args.exclusions)
     work = pathlib.Path(args.work).resolve()
     data_dir = work / "data"
     data_dir.mkdir(parents=True, exist_ok=True)
@@ -255,7 +256,6 @@ def main():
                     "--annotate-min", "1", str(merged)], check=True,
                    stdout=subprocess.DEVNULL)
 
-    ranges, excluded_bins = read_exclusions(args.exclusions)
     used_lines, used_bins = set(), set()
     lines, branches = read_info(info, ranges, used_lines)
     rtl_files = sorted(str(path) for path in pathlib.Path("rtl").rglob("*.sv"))
