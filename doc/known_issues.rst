@@ -75,11 +75,20 @@ Failing tests
 Not built or not run
 --------------------
 
-* ``make coverage`` has not completed a full run. The top-level
-  testbenches fail in Verilator where they pass in the simulator, so they
-  give no coverage yet, and the test plan's cover points are not written as
-  covergroups. A partial run of 24 cell buffer rows gave 95.4% of lines and
-  branches of the buffer's files. Coverage is not part of ``make ci``.
+* ``make coverage`` has not completed a full run and is not part of
+  ``make ci``. The fault testbench does not build in Verilator 5.052 (an
+  internal error of Verilator), so its 26 ``ci`` rows give no coverage, and
+  the other top-level testbenches have not been seen to pass in Verilator
+  through the coverage run. The cover groups of phase 2, masking,
+  resynchronization and egress stalls sit in the top level and have no
+  figures yet. The 67 unit rows of the cell buffer and the dispatch matcher
+  gave 100% of lines and 99.0% of branches of their files, and the 51 bins
+  of the matcher and buffer cover groups were all hit.
+* The regression holds six 64-port builds (``tb_fabric`` and ``tb_faults``
+  at ``N = M = K = 8``, 18 rows). None has been built or run in Verilator,
+  and a 16-port top-level build had not finished its C++ compilation after
+  22 minutes on one thread, so they may not fit the half hour of
+  ``make ci``.
 * The proof that the VOQ manager never reads an empty VOQ is bounded (48
   cycles). Per-VOQ order from admission to the read by the link reader is
   bounded to 48 cycles at one CRRD input module, with the CRC outcome free,
