@@ -1305,7 +1305,9 @@ The target is met when all of the following hold:
 * every exclusion matched a line or a bin.
 
 Files under ``rtl/`` that no ``ci`` row builds are listed with no data.
-``make coverage`` is part of ``make ci``, after the mutants.
+``make coverage`` is not yet part of ``make ci``, because the top-level
+testbenches have not passed in Verilator within its time (see the known
+issues).
 
 The options of the test table map to Verilator as follows.
 
