@@ -6,7 +6,7 @@ BUILD_DIR   := build
 MACRO_VIEWS := -F dv/sram/sram_models.f
 JOBS        ?= $(shell nproc)
 
-.PHONY: all ci lint test elab model mutants coverage synth pnr tools clean
+.PHONY: all ci lint test elab model mutants survivors coverage synth pnr tools clean
 
 all: ci
 
@@ -63,6 +63,11 @@ model-%:
 # mutants: planted test bugs of the table, each run on a copy against its test
 mutants: tools
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --work $(BUILD_DIR)/mutants
+
+# survivors: equivalence proofs of the matcher mutants that no unit test catches, outside CI
+survivors:
+	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
+	python3 dv/unit/dispatch_matcher/check_survivors.py --jobs $(JOBS) --work $(BUILD_DIR)/survivors
 
 # synth: 64-port build of each scheme
 include tools/synth.mk

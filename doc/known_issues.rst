@@ -90,9 +90,8 @@ Not built or not run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.
-* ``dv/unit/dispatch_matcher/check_survivors.py``, which proves 22 one-line
-  changes of the matcher equivalent, is not run by any make target (about 20
-  minutes on two jobs).
+* ``make survivors``, which proves 22 one-line changes of the matcher
+  equivalent, is not part of ``make ci`` (26 minutes on two jobs).
 * The 64-port fill test reaches the fill level that the lane-headroom rule
   predicts, but never a full lane, because the rule blocks a VOQ first. A
   full IM lane is reached only in the cell buffer unit tests.

@@ -1227,6 +1227,15 @@ which the bound checker treats as an error of the VOQ manager, ``grant_ok``
 for a VOQ that was not matched in the previous slot, or a slot sample that
 is not zero while the matcher is drained.
 
+Twenty-two one-line changes of the matcher that no matcher row catches are
+listed in ``dv/unit/dispatch_matcher/survivors.tsv``, each with the reason it
+is harmless. ``make survivors`` runs ``check_survivors.py``, which applies
+each change to a copy of ``rtl/`` and proves the copy equal to the unchanged
+module with ``abc pdr`` at every size that builds the changed logic. The
+target is not part of ``make ci``. All 22 changes were proved equivalent in
+26 minutes 22 seconds on two jobs (about 16 minutes of processor time), on 8
+cores shared with other jobs.
+
 Coverage
 --------
 
