@@ -84,7 +84,7 @@ coverage:
 	python3 dv/coverage/run_coverage.py dv/tests.txt --jobs $(JOBS) --work $(BUILD_DIR)/coverage
 
 # formal: proofs at small sizes, one SymbiYosys run per file in dv/formal
-PROOFS := cell_buffer rr_arbiter dispatch_matcher credit_return voq_manager
+PROOFS := cell_buffer rr_arbiter dispatch_matcher credit_return voq_manager central_arbiter
 
 .PHONY: formal
 
