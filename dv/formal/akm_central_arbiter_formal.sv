@@ -6,19 +6,19 @@ module akm_central_arbiter_formal
     parameter  bit Progress   = 1'b0,
     localparam int IndexWidth = (Modules > 1) ? $clog2(Modules) : 1
 ) (
-    input logic                                 clk,
-    input logic                                 rst,
-    input request_t [     Modules-1:0]          request,
-    input accept_t  [     Modules-1:0]          accept,
-    input logic                                 sched_enable,
-    input logic                                 mask_update,
-    input logic                                 mask_value,
-    input logic                                 req_valid,
-    input logic                                 req_write,
-    input logic     [IndAddrWidth-1:0]          req_addr,
-    input logic     [IndDataWidth-1:0]          req_wdata,
-    input logic     [  IndexWidth-1:0]          watched_im,
-    input logic     [  IndexWidth-1:0]          watched_output
+    input logic                        clk,
+    input logic                        rst,
+    input request_t [     Modules-1:0] request,
+    input accept_t  [     Modules-1:0] accept,
+    input logic                        sched_enable,
+    input logic                        mask_update,
+    input logic                        mask_value,
+    input logic                        req_valid,
+    input logic                        req_write,
+    input logic     [IndAddrWidth-1:0] req_addr,
+    input logic     [IndDataWidth-1:0] req_wdata,
+    input logic     [  IndexWidth-1:0] watched_im,
+    input logic     [  IndexWidth-1:0] watched_output
 );
 
   localparam int LossWidth = $clog2(Modules + 1);
@@ -107,9 +107,9 @@ module akm_central_arbiter_formal
       taken_output <= '0;
     end else if (cycle == SlotCycleWidth'(RequestCycle)) begin
       for (int im = 0; im < Modules; im++) begin
-        taken_valid[im] <= !dut.masked && request[im].valid
-            && request_parity(request[im]) == request[im].parity
-            && int'(request[im].module_index) < Modules;
+        taken_valid[im] <= !dut.masked && request[im].valid && request_parity(
+            request[im]
+        ) == request[im].parity && int'(request[im].module_index) < Modules;
         taken_output[im] <= request[im].module_index;
       end
     end

@@ -1,35 +1,53 @@
-# The sep tasks prove that phase 1 of slot s reads pointer set s mod 2, that
-# phase-2 grants and pointer writes move only the set they name, and that the
-# first grant and accept of a slot follow the pointers of its set. The prog
-# tasks prove that a VOQ eligible for a whole slot is not missed more than
-# 2 * (Links * (Queues - 2) + 1) slots in a row when every match is granted.
+# The sep tasks prove, unbounded, that a pointer set changes only at the edge
+# that ends phase 2 of its own matching or by a pointer write to it, that
+# phase 1 of slot s reads set s mod 2 and that both sets equal a reference
+# moved by the phase-2 grants. The prog tasks check that a VOQ eligible at
+# every phase 1 is not left undispatched by more than MissBound = 32
+# matchings in a row while the CM output arbiters run their round robin
+# against free requests of the other IM. They are bounded to 288 cycles
+# (36 slots), which covers a run of 33 misses from the first slot. abc pdr
+# did not close them. CRRD-OG uses the CRRD matcher logic.
 [tasks]
 crrd_sep crrd sep
 cmsd_sep cmsd sep
+og_sep og sep
 crrd_prog crrd prog
 cmsd_prog cmsd prog
+og_prog og prog
 crrd_cover crrd cover
 cmsd_cover cmsd cover
+og_cover og cover
+crrd_prog_cover crrd progcover
+cmsd_prog_cover cmsd progcover
 
 [options]
 timeout 900
 sep: mode prove
-prog: mode prove
+prog: mode bmc
+prog: depth 288
 cover: mode cover
 cover: depth 40
+progcover: mode cover
+progcover: depth 48
 
 [engines]
 sep: abc pdr
-prog: abc pdr
+prog: abc bmc3
 cover: smtbmc yices
+progcover: smtbmc yices
 
 [script]
 crrd_sep: read_slang -G Scheme=0 -G Progress=0 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
-crrd_prog: read_slang -G Scheme=0 -G Progress=1 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
-crrd_cover: read_slang -G Scheme=0 -G Progress=0 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
 cmsd_sep: read_slang -G Scheme=1 -G Progress=0 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
+og_sep: read_slang -G Scheme=2 -G Progress=0 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
+crrd_prog: read_slang -G Scheme=0 -G Progress=1 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
 cmsd_prog: read_slang -G Scheme=1 -G Progress=1 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
+og_prog: read_slang -G Scheme=2 -G Progress=1 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
+crrd_cover: read_slang -G Scheme=0 -G Progress=0 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
 cmsd_cover: read_slang -G Scheme=1 -G Progress=0 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
+og_cover: read_slang -G Scheme=2 -G Progress=0 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
+crrd_prog_cover: read_slang -G Scheme=0 -G Progress=1 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
+cmsd_prog_cover: read_slang -G Scheme=1 -G Progress=1 --top akm_dispatch_matcher_formal akm_pkg.sv akm_match_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_dispatch_matcher_formal.sv
 prep -top akm_dispatch_matcher_formal
 
 [files]

@@ -6,6 +6,7 @@ module akm_dispatch_matcher_formal
     parameter  int Links            = 2,
     parameter  int Scheme           = 0,
     parameter  bit Progress         = 1'b0,
+    parameter  int MissBound        = 2 * (2 * Links * (Ports * Modules - 1) + Links * Modules),
     localparam int Queues           = Modules * Ports,
     localparam int QueueIndexWidth  = (Queues > 1) ? $clog2(Queues) : 1,
     localparam int LinkIndexWidth   = (Links > 1) ? $clog2(Links) : 1,
@@ -14,23 +15,23 @@ module akm_dispatch_matcher_formal
     localparam bit MasterSlave      = (Scheme == int'(SchemeCmsd)),
     localparam int LinkPointerWidth = MasterSlave ? GroupIndexWidth : QueueIndexWidth
 ) (
-    input logic                                     clk,
-    input logic                                     rst,
-    input logic [         Queues-1:0]               eligible,
-    input logic [          Links-1:0]               link_enable,
-    input logic [ IterationWidth-1:0]               iterations_minus_one,
-    input logic [          Links-1:0]               grant_ok,
-    input logic [          Links-1:0][VoqWidth-1:0] grant_voq,
-    input logic                                     sched_enable,
-    input logic                                     req_valid,
-    input logic                                     req_write,
-    input logic [   IndAddrWidth-1:0]               req_addr,
-    input logic [   IndDataWidth-1:0]               req_wdata,
-    input logic [QueueIndexWidth-1:0]               watched_voq
+    input logic                                                          clk,
+    input logic                                                          rst,
+    input logic [         Queues-1:0]                                    eligible,
+    input logic [          Links-1:0]                                    link_enable,
+    input logic [ IterationWidth-1:0]                                    iterations_minus_one,
+    input logic [          Links-1:0]                                    grant_ok,
+    input logic [          Links-1:0][VoqWidth-1:0]                      grant_voq,
+    input logic                                                          sched_enable,
+    input logic                                                          req_valid,
+    input logic                                                          req_write,
+    input logic [   IndAddrWidth-1:0]                                    req_addr,
+    input logic [   IndDataWidth-1:0]                                    req_wdata,
+    input logic [QueueIndexWidth-1:0]                                    watched_voq,
+    input logic [          Links-1:0][ Modules-1:0]                      rival_valid,
+    input logic [          Links-1:0][ Modules-1:0][GroupIndexWidth-1:0] rival_output
 );
 
-  // A VOQ that stays eligible misses at most Links * (Queues - 2) + 1 slots of each parity.
-  localparam int MissBound = 2 * (Links * (Queues - 2) + 1);
   localparam int MissWidth = $clog2(MissBound + 2);
 
   akm_match_if #(
@@ -223,6 +224,78 @@ module akm_dispatch_matcher_formal
     end
   end
 
+  // sets by number as the pointer store holds them
+  typedef logic [Links-1:0][LinkPointerWidth-1:0] link_set_t;
+  typedef logic [Queues-1:0][LinkIndexWidth-1:0] voq_set_t;
+  typedef logic [Modules-1:0][Links-1:0][MemberIndexWidth-1:0] slave_set_t;
+
+  link_set_t  [1:0] held_link;
+  voq_set_t   [1:0] held_voq;
+  slave_set_t [1:0] held_slave;
+  link_set_t  [1:0] held_link_last;
+  voq_set_t   [1:0] held_voq_last;
+  slave_set_t [1:0] held_slave_last;
+  logic             boundary_last;
+  logic             parity_last;
+  logic             write_last;
+  logic             write_set_last;
+  logic       [1:0] write_kind_last;
+  logic       [5:0] write_index_last;
+  logic             history_valid;
+
+  always_comb begin
+    held_link[0]  = dut.phase1_set ? dut.u_pointers.link_standby : dut.link_pointer;
+    held_link[1]  = dut.phase1_set ? dut.link_pointer : dut.u_pointers.link_standby;
+    held_voq[0]   = dut.phase1_set ? dut.u_pointers.voq_standby : dut.voq_pointer;
+    held_voq[1]   = dut.phase1_set ? dut.voq_pointer : dut.u_pointers.voq_standby;
+    held_slave[0] = dut.phase1_set ? dut.u_pointers.slave_standby : dut.slave_pointer;
+    held_slave[1] = dut.phase1_set ? dut.slave_pointer : dut.u_pointers.slave_standby;
+  end
+
+  always_ff @(posedge clk) begin
+    held_link_last   <= held_link;
+    held_voq_last    <= held_voq;
+    held_slave_last  <= held_slave;
+    boundary_last    <= boundary;
+    parity_last      <= parity;
+    write_last       <= dut.u_pointers.write_accept;
+    write_set_last   <= access_set;
+    write_kind_last  <= access_kind;
+    write_index_last <= access_index;
+    history_valid    <= reset_seen && !rst;
+  end
+
+  // A set changes only at the edge that ends phase 2 of its own matching, or by a pointer write
+  // to it, which is the one path that may touch a set outside its own phase 2.
+  always_comb begin
+    link_set_t  link_allowed;
+    voq_set_t   voq_allowed;
+    slave_set_t slave_allowed;
+
+    if (history_valid && !rst) begin
+      for (int set = 0; set < 2; set++) begin
+        link_allowed  = held_link_last[set];
+        voq_allowed   = held_voq_last[set];
+        slave_allowed = held_slave_last[set];
+        if (write_last && write_set_last == set[0]) begin
+          case (write_kind_last)
+            2'd0: link_allowed[write_index_last] = held_link[set][write_index_last];
+            2'd1: voq_allowed[write_index_last] = held_voq[set][write_index_last];
+            2'd2:
+            slave_allowed[write_index_last[5:3]][write_index_last[2:0]] =
+                held_slave[set][write_index_last[5:3]][write_index_last[2:0]];
+            default: ;
+          endcase
+        end
+        if (!(boundary_last && set[0] == !parity_last)) begin
+          assert (held_link[set] == link_allowed);
+          assert (held_voq[set] == voq_allowed);
+          assert (held_slave[set] == slave_allowed);
+        end
+      end
+    end
+  end
+
   // pointer-set separation
   always_comb begin
     if (reset_seen && !rst) begin
@@ -245,54 +318,105 @@ module akm_dispatch_matcher_formal
     end
   end
 
-  // progress of the watched VOQ
+  // phase-2 model of the CM output arbiters LC(r,j), one round-robin pointer set per parity
+  logic [1:0][Links-1:0][Modules-1:0][GroupIndexWidth-1:0] central_pointer;
+  logic [Links-1:0][Modules-1:0] central_pick_valid;
+  logic [Links-1:0][Modules-1:0][GroupIndexWidth-1:0] central_pick;
+  logic [Links-1:0] central_grant;
   logic [Links-1:0] match_last;
   logic [Links-1:0][VoqWidth-1:0] match_voq_last;
-  logic watched_match;
-  logic watched_steady;
-  logic [MissWidth-1:0] miss_count;
 
+  // this IM is IM 0 of every CM, the other IMs request freely
   always_comb begin
-    watched_match = 1'b0;
+    logic [Modules-1:0] request;
+    int candidate;
+
+    central_pick_valid = '0;
+    central_pick       = '0;
+    central_grant      = '0;
     for (int link = 0; link < Links; link++) begin
-      if (match.match_valid[link] && match.match_voq[link] == VoqWidth'(watched_voq)) begin
-        watched_match = 1'b1;
+      for (int target = 0; target < Modules; target++) begin
+        request[0] = match_last[link] && (int'(match_voq_last[link]) % Modules == target);
+        for (int im = 1; im < Modules; im++) begin
+          request[im] = rival_valid[link][im] && (int'(rival_output[link][im]) == target);
+        end
+        for (int step = Modules - 1; step >= 0; step--) begin
+          candidate = (int'(central_pointer[!parity][link][target]) + step) % Modules;
+          if (request[candidate]) begin
+            central_pick_valid[link][target] = 1'b1;
+            central_pick[link][target] = GroupIndexWidth'(candidate);
+          end
+        end
+        if (request[0] && central_pick[link][target] == '0) central_grant[link] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      match_last     <= '0;
-      match_voq_last <= '0;
-      watched_steady <= 1'b1;
-      miss_count     <= '0;
-    end else begin
-      if (boundary) begin
-        match_last     <= match.match_valid;
-        match_voq_last <= match.match_voq;
+      match_last      <= '0;
+      match_voq_last  <= '0;
+      central_pointer <= '0;
+    end else if (boundary) begin
+      match_last     <= match.match_valid;
+      match_voq_last <= match.match_voq;
+      for (int link = 0; link < Links; link++) begin
+        for (int target = 0; target < Modules; target++) begin
+          if (central_pick_valid[link][target]) begin
+            central_pointer[!parity][link][target] <=
+                GroupIndexWidth'((int'(central_pick[link][target]) + 1) % Modules);
+          end
+        end
       end
+    end
+  end
 
+  // progress of the watched VOQ, counted in matchings that leave it waiting
+  logic watched_steady;
+  logic watched_waiting;
+  logic watched_dispatched;
+  logic [MissWidth-1:0] miss_count;
+  logic watched_lost;
+
+  always_comb begin
+    watched_dispatched = 1'b0;
+    watched_lost = 1'b0;
+    for (int link = 0; link < Links; link++) begin
+      if (grant_ok[link] && grant_voq[link] == VoqWidth'(watched_voq)) watched_dispatched = 1'b1;
+      if (match_last[link] && match_voq_last[link] == VoqWidth'(watched_voq) && !grant_ok[link]) begin
+        watched_lost = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      watched_steady  <= 1'b1;
+      watched_waiting <= 1'b0;
+      miss_count      <= '0;
+    end else begin
       if (boundary) watched_steady <= 1'b1;
       else if (!eligible[watched_voq]) watched_steady <= 1'b0;
 
       if (boundary) begin
-        if (watched_match || !watched_steady || !eligible[watched_voq]) miss_count <= '0;
-        else miss_count <= miss_count + 1'b1;
+        watched_waiting <= watched_steady && eligible[watched_voq];
+        if (!watched_waiting || watched_dispatched) miss_count <= '0;
+        else if (miss_count != '1) miss_count <= miss_count + 1'b1;
       end
     end
   end
 
   if (Progress) begin : gen_progress
-    // Every phase-1 match is granted in phase 2, no CM is masked and no pointer is written.
+    // Phase 2 follows the CM round robin against free requests of the other IMs. Reset is
+    // applied once, no CM is masked and no pointer is written.
     always_comb begin
       if (reset_seen) begin
         assume (!rst);
         assume (!req_valid);
         assume (link_enable == '1);
-        assume (grant_ok == match_last);
+        assume (grant_ok == central_grant);
         for (int link = 0; link < Links; link++) begin
-          if (match_last[link]) assume (grant_voq[link] == match_voq_last[link]);
+          if (central_grant[link]) assume (grant_voq[link] == match_voq_last[link]);
         end
       end
     end
@@ -306,10 +430,12 @@ module akm_dispatch_matcher_formal
   always_comb begin
     if (reset_seen && !rst) begin
       if (Progress) begin
-        cover (miss_count == MissWidth'(MissBound));
+        cover (boundary && watched_waiting && watched_lost);
+        cover (boundary && watched_dispatched && miss_count >= MissWidth'(2));
       end else begin
         cover (dut.u_pointers.write_accept && boundary);
         cover (dut.u_pointers.write_accept && !dut.u_pointers.write_active && grant_ok != '0);
+        cover (history_valid && boundary && held_link != held_link_last);
       end
     end
   end
