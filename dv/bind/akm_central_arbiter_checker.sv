@@ -296,6 +296,53 @@ module akm_central_arbiter_checker
   a_pointer_follows_grants :
   assert property (started |-> pointer_set == pointer_written);
 
+  // A set holds through every edge but the one that ends phase 2 of its own matching, unless a
+  // pointer write to it is taken.
+  for (genvar set = 0; set < 2; set++) begin : g_set_holds
+    a_idle_set_holds :
+    assert property ((slot_cycle != AcceptAt || serve_set != 1'(set)) ##1
+        !(write_taken && access_second.set == 1'(set)) |-> $stable(
+        pointer_set[set]
+    ));
+  end
+
+  // A request that IM i presents for output j in every phase 2 of one parity loses at most
+  // Modules - 1 of them in a row. Masking and pointer writes restart the count.
+  int loss_count[2][Modules][Modules];
+
+  always_ff @(posedge clk) begin
+    if (rst || masked || write_taken) begin
+      for (int set = 0; set < 2; set++) begin
+        for (int i = 0; i < Modules; i++) begin
+          for (int j = 0; j < Modules; j++) loss_count[set][i][j] <= 0;
+        end
+      end
+    end else if (slot_cycle == GrantAt) begin
+      for (int i = 0; i < Modules; i++) begin
+        for (int j = 0; j < Modules; j++) begin
+          if (!(request_valid[i] && int'(request_output[i]) == j)) begin
+            loss_count[serve_set][i][j] <= 0;
+          end else if (grant_drive[i].valid && !grant_drive[i].open
+              && int'(grant_drive[i].module_index) == j) begin
+            loss_count[serve_set][i][j] <= 0;
+          end else begin
+            loss_count[serve_set][i][j] <= loss_count[serve_set][i][j] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < Modules; i++) begin : g_persistent
+    for (genvar j = 0; j < Modules; j++) begin : g_output
+      a_persistent_request_wins :
+      assert property (loss_count[0][i][j] < Modules && loss_count[1][i][j] < Modules);
+    end
+  end
+
+  c_request_lost_most :
+  cover property (loss_count[0][0][0] == Modules - 1 || loss_count[1][0][0] == Modules - 1);
+
   a_write_taken_when_drained :
   assert property (write_taken |-> $past(
       drained

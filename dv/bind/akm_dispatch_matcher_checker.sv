@@ -300,6 +300,21 @@ module akm_dispatch_matcher_checker
   a_slave_pointer_moves :
   assert property (started |-> slave_set == slave_written);
 
+  // A set holds through every edge but the one that ends phase 2 of its own matching, unless a
+  // pointer write to it is taken.
+  for (genvar set = 0; set < 2; set++) begin : g_set_holds
+    a_idle_set_holds :
+    assert property ((slot_cycle != LastCycle || slot_parity == 1'(set)) ##1
+        !(write_taken && request_second.set == 1'(set))
+        |-> $stable(
+        link_set[set]
+    ) && $stable(
+        voq_set[set]
+    ) && $stable(
+        slave_set[set]
+    ));
+  end
+
   // read data is the named pointer of the named set one cycle after the request
   logic [IndDataWidth-1:0] read_expected;
 
@@ -389,48 +404,53 @@ module akm_dispatch_matcher_checker
   a_first_accept :
   assert property (slot_cycle == SlotCycleWidth'(1) |-> accept == first_accept);
 
-  // progress: while every phase-1 match is granted in phase 2, no CM is masked and no pointer is
-  // written, a VOQ eligible in a slot is missed at most Links * (Queues - 2) + 1 slots of each
-  // parity in a row
-  localparam int MissBound = 2 * (Links * (Queues - 2) + 1);
+  // progress: a VOQ eligible at every phase-1 sample is dispatched within MissBound + 1
+  // matchings in a row. Link masking, pointer writes, a grant that answers no phase-1 match of
+  // its link and reset restart the count, and scheduler disable and resync freeze clear the
+  // eligibility.
+  localparam int MissBound = 2 * (2 * Links * (Queues - 1) + Links * Modules);
 
+  logic [Queues-1:0] waiting;
+  logic [Queues-1:0] dispatched;
   logic [Links-1:0] match_last;
   logic [Links-1:0][VoqWidth-1:0] match_voq_last;
-  logic phase2_complete;
-  logic [Queues-1:0] matched_now;
+  logic grants_answer_matches;
+  logic links_steady;
   int miss_count[Queues];
 
   always_comb begin
-    phase2_complete = (grant_ok == match_last);
+    dispatched = '0;
+    grants_answer_matches = 1'b1;
     for (int r = 0; r < Links; r++) begin
-      if (match_last[r] && grant_voq[r] != match_voq_last[r]) phase2_complete = 1'b0;
-    end
-    matched_now = '0;
-    for (int r = 0; r < Links; r++) begin
-      if (match_valid[r] && int'(match_voq[r]) < Queues) begin
-        matched_now[QueueIndexWidth'(match_voq[r])] = 1'b1;
+      if (grant_ok[r] && int'(grant_voq[r]) < Queues) begin
+        dispatched[QueueIndexWidth'(grant_voq[r])] = 1'b1;
+      end
+      if (grant_ok[r] && !(match_last[r] && grant_voq[r] == match_voq_last[r])) begin
+        grants_answer_matches = 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || write_taken) begin
+      waiting        <= '0;
       match_last     <= '0;
       match_voq_last <= '0;
+      links_steady   <= 1'b0;
       for (int v = 0; v < Queues; v++) miss_count[v] <= 0;
     end else if (slot_cycle == LastCycle) begin
+      waiting        <= eligible;
       match_last     <= match_valid;
       match_voq_last <= match_voq;
+      links_steady   <= (link_enable == '1);
       for (int v = 0; v < Queues; v++) begin
-        if (!phase2_complete || link_enable != '1 || write_taken || matched_now[v]
-            || !eligible[v]) begin
+        if (!waiting[v] || dispatched[v] || !links_steady || link_enable != '1
+            || !grants_answer_matches) begin
           miss_count[v] <= 0;
         end else begin
           miss_count[v] <= miss_count[v] + 1;
         end
       end
-    end else if (write_taken) begin
-      for (int v = 0; v < Queues; v++) miss_count[v] <= 0;
     end
   end
 
@@ -438,6 +458,9 @@ module akm_dispatch_matcher_checker
     a_progress :
     assert property (miss_count[v] <= MissBound);
   end
+
+  c_progress_miss :
+  cover property (miss_count[0] >= 2);
 
   // reported grants name distinct VOQs inside the IM
   for (genvar r = 0; r < Links; r++) begin : g_grant
