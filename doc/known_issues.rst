@@ -84,10 +84,13 @@ Not built or not run
   cycles, output-module mode to 26) and for the check that the VOQ manager
   never reads an empty VOQ (48 cycles). Per-VOQ order from admission to
   dispatch has no single proof, and the credit invariant has a proof of the
-  output-module side only. The progress proof of the matcher assumes that
-  every phase-1 match wins phase 2.
-* The whole ``make formal`` target, which starts 22 tasks at once, has run
-  only as part of ``make ci``. Each of its files was also run alone.
+  output-module side only. The progress proof of the matcher is bounded to
+  288 cycles (36 slots), because ``abc pdr`` did not close it, and its bound
+  of 32 matchings at the proof size is checked, not derived in closed form.
+* The whole ``make formal`` target, which starts 33 tasks at once, has not
+  run since the CM arbiter proof and the CRRD-OG and progress-cover tasks of
+  the matcher were added. Those two files were run one or two tasks at a
+  time, and each other file alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.
 * ``make survivors``, which proves 22 one-line changes of the matcher

@@ -1364,29 +1364,64 @@ leaves a cover statement unreached.
        the lane that the writer would be forced into has no free row.
      - ``abc bmc3``, bounded to 26 cycles from reset
      - passed to depth 26
-   * - ``akm_dispatch_matcher`` with its pointer store, CRRD and CMSD
-       (tasks ``crrd_sep``, ``cmsd_sep``), ``Modules = Ports = Links = 2``
+   * - ``akm_dispatch_matcher`` with its pointer store, CRRD, CMSD and
+       CRRD-OG (tasks ``crrd_sep``, ``cmsd_sep``, ``og_sep``),
+       ``Modules = Ports = Links = 2``
      - Pointer-set separation. The wrapper keeps its own slot count and a
        reference copy of both pointer sets, indexed by matching parity. At
        the boundary that ends slot ``s`` it moves set ``(s-1) mod 2`` by the
        phase-2 grants, and an accepted pointer write moves the set that the
        write names. In every cycle of slot ``s`` the pointers that phase 1
-       reads equal reference set ``s mod 2`` and the standby registers equal the other
-       set. The iteration-0 grant of every link and the accept of every VOQ
-       equal the round-robin choice on reference set ``s mod 2``.
+       reads equal reference set ``s mod 2`` and the standby registers equal
+       the other set, so the set that phase 1 uses after each swap is the one
+       that the last matching of its parity left. Each set by number holds
+       through every edge except the last edge of a slot of the other
+       parity, which ends phase 2 of its own matching. A taken pointer write
+       is the one exception, and it changes only the pointer and set that it
+       names. The iteration-0 grant of every link and the accept of every
+       VOQ equal the round-robin choice on reference set ``s mod 2``.
      - ``abc pdr``, unbounded
      - proved
-   * - ``akm_dispatch_matcher``, CRRD and CMSD (tasks ``crrd_prog``,
-       ``cmsd_prog``), the same size
-     - Progress. A VOQ that is eligible through a whole slot is not missed
-       in more than 2 × (``Links`` × (``Queues`` - 2) + 1) such slots in a
-       row, 10 at this size.
+   * - ``akm_central_arbiter``, CRRD and CRRD-OG (tasks ``crrd_sep``,
+       ``og_sep``), ``Modules = 3``
+     - Pointer-set separation of P_C. The wrapper drives requests, accepts,
+       the mask, the scheduler enable and register requests freely, and
+       keeps a reference copy of both sets by matching parity. Phase 2 in
+       slot ``t`` reads set ``(t-1) mod 2``, and the regular grant of every
+       output is the round-robin choice from that reference set among the
+       requests taken in cycle 0. At the end of the slot the served set
+       moves one past each granted IM, and a taken write moves the pointer
+       and set that it names. Each set by number holds through every other
+       edge. Open grants move no pointer.
      - ``abc pdr``, unbounded
      - proved
-   * - ``akm_dispatch_matcher`` (tasks ``crrd_cover``, ``cmsd_cover``)
-     - A pointer write is taken at a slot boundary, and a write to the
-       standby set is taken while grants arrive.
-     - ``smtbmc``, 40 cycles
+   * - ``akm_central_arbiter``, CRRD and CRRD-OG (tasks ``crrd_prog``,
+       ``og_prog``), ``Modules = 3``
+     - Round-robin progress. A request that one IM presents for one output
+       in every phase 2 of one parity loses at most ``Modules`` - 1 of them
+       in a row, with no pointer write.
+     - ``abc pdr``, unbounded
+     - proved
+   * - ``akm_dispatch_matcher``, CRRD, CMSD and CRRD-OG (tasks
+       ``crrd_prog``, ``cmsd_prog``, ``og_prog``),
+       ``Modules = Ports = Links = 2``
+     - Progress through phase 2. A VOQ that is eligible through the whole
+       phase 1 of each matching is not left undispatched by more than
+       ``MissBound`` = 2 × (2 × ``Links`` × (``Queues`` - 1) + ``Links`` ×
+       ``Modules``) matchings in a row, 32 at this size. The phase-2 outcome
+       comes from a round-robin model of the CM output arbiters, described
+       below.
+     - ``abc bmc3``, bounded to 288 cycles (36 slots) from reset
+     - passed to depth 288
+   * - ``akm_dispatch_matcher`` (tasks ``crrd_cover``, ``cmsd_cover``,
+       ``og_cover``, ``crrd_prog_cover``, ``cmsd_prog_cover``) and
+       ``akm_central_arbiter`` (tasks ``crrd_cover``, ``og_cover``)
+     - A pointer write is taken at a slot boundary, a write to the standby
+       set is taken while grants arrive, and a set changes at a boundary.
+       The watched VOQ loses phase 2, and is dispatched after two misses.
+       The CM loses a request ``Modules`` - 1 times in a row and, in
+       CRRD-OG, gives an open grant.
+     - ``smtbmc``, 40 cycles (48 for the progress covers)
      - reached
    * - ``akm_credit_return`` (tasks ``prove``, ``cover``), ``Modules = 2``,
        ``Ports = 1``, ``Links = 2``, no resynchronization
@@ -1439,31 +1474,51 @@ minutes and was stopped, so it is not part of the target.
 The matcher wrapper drives the eligibility, link enables, iteration count,
 phase-2 grants and pointer requests freely. The separation tasks only assume
 that a phase-2 grant names a VOQ of the module and that no two links report
-a grant for the same VOQ. The progress tasks also assume that reset is
-applied once, no pointer request is made, no CM is masked, and every
-phase-1 match is granted in phase 2 in the next slot (``grant_ok`` and
-``grant_voq`` repeat the previous slot's ``match_valid`` and ``match_voq``).
-Without the last assumption a VOQ can starve, since a lost phase 2 leaves the
-pointer that chose the losing VOQ where it was.
+a grant for the same VOQ. The CRRD-OG build uses the CRRD matcher logic, and
+its open grants never reach ``grant_ok``, so ``og_sep`` and ``og_prog``
+check the same logic as the CRRD tasks under the CRRD-OG parameter.
 
-The progress bound follows from the round-robin rules. Matchings of one
-parity read and move only their own set, so each parity behaves as a matcher
-whose pointers are updated before its next matching. Let v be the watched
-VOQ. For CRRD take the distance d(r) = (v - P_L(r)) mod ``Queues`` of each
-link pointer. For CMSD, with v in group j as member h, take
-d(r) = ``Modules`` × ((h - P_S(j,r)) mod ``Ports``) + ((j - P_M(r)) mod
-``Modules``). While v is available every requesting link grants within its
-distance of v, so no pointer moves past v. If v is not matched, iteration 0
-still matches at least one link, because every link grants and every
-granted VOQ accepts. That link's distance falls by at least 1, since the
-pointer moves one past the matched VOQ, and a CMSD master pointer that
-wraps past j is paid for by a slave pointer that moves closer to h. No
-distance is 0 while v is missed, and the sum over the links starts at most
-``Links`` × (``Queues`` - 1). So v is missed in at most
-``Links`` × (``Queues`` - 2) + 1 slots of each parity in a row. The bound is
-not tight. On copies of the wrapper with smaller bounds, the longest run of
-misses at this size was found to be 6 for CRRD (6 proved, 5 fails) and 8 for
-CMSD (8 proved, 7 fails).
+In the progress tasks the wrapper is IM 0 of every CM and models phase 2.
+For each link ``r`` and output ``j`` it keeps a round-robin pointer per
+matching parity, and each other IM presents a free request for any output
+on every link. At the end of phase 2 of a matching of parity ``p``, the
+request that this IM's phase-1 match on link ``r`` made for the OM of its
+VOQ wins when it is the first request at or after pointer ``p`` of
+``(r, j)``, and that pointer then moves one past the winner. ``grant_ok``
+and ``grant_voq`` are assumed to follow this model, so a lost phase 2 moves
+no matcher pointer. The CM progress tasks prove the round-robin rule on
+which the model rests. The tasks also assume that reset is applied once, no
+pointer request is made and no link is masked. A miss is a matching in which
+the watched VOQ was eligible through all of phase 1 and received no regular
+grant at the end of phase 2, whether it was not matched or lost.
+
+No closed-form derivation of the progress bound is given. The argument that
+bounded the old tasks uses the distance d(r) of each link pointer to the
+watched VOQ v, and falls by at least 1 in every matching in which v is not
+matched. With phase-2 losses, a win also turns the CM pointer of its
+``(r, j)`` towards the other IM. At this size, where each CM round robin
+has width 2, the sum of 2 × d(r) over the links plus the number of CM
+pointers that point away from this IM still falls in every matching in
+which v is not matched, and it is at most 2 × ``Links`` ×
+(``Queues`` - 1) + ``Links`` × ``Modules``. A matching in which v is matched
+and then loses can raise that sum, because links that match after v may
+move past it, so the formula chosen for ``MissBound`` (twice that maximum,
+once per parity) is not proved by this argument. At this size it is checked
+only by the bounded tasks. On copies of the wrapper with smaller bounds,
+``abc bmc3`` found 12 misses in a row for CRRD (bound 11 fails at step 121,
+bound 12 passes to 128 cycles, 15 to 152 and 20 to 200) and 21 for CMSD
+(bound 20 fails at step 193, bound 30 passes to 272 cycles). ``abc pdr`` was
+stopped unfinished after 15 minutes for CRRD with bound 32, 12 minutes with
+bound 20 and 6 minutes with bound 12, and after 6 minutes for CMSD with bound
+30, so the tasks are bounded.
+
+The CM wrapper drives one arbiter with three IMs. Its progress tasks count,
+per set, how many phase-2 rounds in a row a chosen IM presents a request
+for a chosen output and gets no regular grant, and restart the count when
+the IM presents no such request. Masking restarts it too, because a masked CM takes
+no request. The distance from the pointer to the IM falls at every loss,
+since the pointer moves one past a winner that lies before the IM, so the
+count is at most ``Modules`` - 1.
 
 The VOQ manager wrapper admits a cell only into a VOQ of the module that is
 not blocked, at most one per ingress port and cycle. Grant messages (with
@@ -1522,10 +1577,17 @@ catch the change.
      - the slave pointers differ from their reference, step 17
    * - ``crrd_prog``
      - the link pointer moves to the granted VOQ, not one past it
-     - the miss count passes 10, step 137
+     - the miss count passes 32, step 273
    * - ``cmsd_prog``
      - the slave pointer stays on the granted member
-     - the miss count passes 10, step 161
+     - the miss count passes 32, step 273
+   * - ``central_arbiter`` ``crrd_sep``
+     - the standby P_C set takes the active set at the boundary, not the
+       moved one
+     - the standby set differs from its reference, step 9
+   * - ``central_arbiter`` ``crrd_prog``
+     - P_C moves to the granted IM, not one past it
+     - the loss count passes 2, step 54
    * - ``credit_return`` ``prove``
      - a pair's pending credits are cleared, not set to this cycle's
        returns, when a message is sent
@@ -1558,12 +1620,26 @@ reader skip applies, and that the events lost in a cycle equal the events
 raised minus the one reported. The returned tag has no concurrent form.
 ``akm_dispatch_matcher_checker`` asserts the pointer-set separation from its
 own copy of both sets (``a_phase1_set``, ``a_link_pointer_moves``,
-``a_voq_pointer_moves``, ``a_slave_pointer_moves``), the iteration-0 grant
-and accept on the set of the slot (``a_first_grant``, ``a_first_accept``),
-and the progress bound for every VOQ (``a_progress``). In simulation the
-progress assumptions are not imposed, so its miss counts restart whenever a
-phase-1 match is not granted in phase 2, a link is disabled or a pointer
-write is taken. ``akm_credit_return_checker`` counts the freed and lost cells
+``a_voq_pointer_moves``, ``a_slave_pointer_moves``), that each set holds
+through every edge except the one that ends phase 2 of its own matching or
+a taken write to it (``a_idle_set_holds``), the iteration-0 grant and accept
+on the set of the slot (``a_first_grant``, ``a_first_accept``), and the
+progress bound for every VOQ (``a_progress``). ``a_progress`` counts, per
+VOQ, the matchings in a row in which the VOQ was eligible at the phase-1
+sample and got no regular grant, and asserts that the count never passes
+``MissBound``, the formula of the progress tasks (32 at the proof size, 272
+at ``N = M = K = 4`` and 2,144 at 8). The count restarts on reset, a taken
+pointer write, a slot in which a link is masked or was masked in the slot
+before, and a grant that answers no phase-1 match of its link (which the
+unit testbench drives on purpose). Scheduler disable and resync freeze clear
+the eligibility, so they restart it too. ``akm_central_arbiter_checker``
+asserts the same separation for P_C (``a_pointer_follows_grants``,
+``a_idle_set_holds``), the grants against its own round-robin reference
+(``a_grant_matches_reference``), and that a request of one IM for one output
+loses at most ``Modules`` - 1 phase-2 rounds of one parity in a row
+(``a_persistent_request_wins``). That count restarts when the IM presents
+no such request, and on masking, a taken pointer write and reset.
+``akm_credit_return_checker`` counts the freed and lost cells
 of each pair as owed until a credit message carries them, folds them into
 the reply at a snapshot, and asserts that the count equals the pending
 credits plus the message on the bus (``a_credits_owed``) and that the pair
@@ -1591,6 +1667,15 @@ started, ``a_credits_owed`` fired in ``fault_resync_race`` when pending
 credits were cleared on a send, and ``a_read_has_cell`` fired in
 ``top_single_4`` when eligibility ignored the cells in flight.
 
+With ``a_idle_set_holds``, ``a_persistent_request_wins`` and the
+phase-2 form of ``a_progress``, the 30 rows of the ``matcher`` group,
+``top_single_4``, ``top_uniform_crrd``, ``top_uniform_cmsd``,
+``top_uniform_crrd_og``, ``top_reset``, ``top_registers_crrd``,
+``top_registers_cmsd``, ``fault_mask_in_flight`` and ``fault_resync_race``
+passed. On a copy of the checkers, ``a_progress`` with a bound of 1 and
+``a_persistent_request_wins`` with a bound of 1 loss both fired in
+``top_uniform_crrd``. No 64-port row was run with these assertions.
+
 .. list-table:: Run time of each task in two runs on 8 cores shared with other jobs, at most two tasks at a time
    :header-rows: 1
 
@@ -1604,12 +1689,18 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
      - 70 to 104 s
    * - ``cell_buffer`` ``im_cover``, ``om_cover``
      - 12 to 113 s each
-   * - ``dispatch_matcher`` ``crrd_sep``, ``cmsd_sep``
-     - 7 to 15 s each
-   * - ``dispatch_matcher`` ``crrd_prog``, ``cmsd_prog``
-     - 55 to 77 s and 91 to 133 s
-   * - ``dispatch_matcher`` ``crrd_cover``, ``cmsd_cover``
-     - 4 to 78 s
+   * - ``dispatch_matcher`` ``crrd_sep``, ``cmsd_sep``, ``og_sep``
+     - 10 to 44 s each
+   * - ``dispatch_matcher`` ``crrd_prog``, ``cmsd_prog``, ``og_prog``
+     - 59 s to 5 min 27 s each
+   * - ``dispatch_matcher`` covers (5 tasks)
+     - 5 to 36 s each
+   * - ``central_arbiter`` ``crrd_sep``, ``og_sep``
+     - 109 s to 2 min 52 s each
+   * - ``central_arbiter`` ``crrd_prog``, ``og_prog``
+     - 101 s to 4 min 2 s each
+   * - ``central_arbiter`` ``crrd_cover``, ``og_cover``
+     - 6 to 7 s each
    * - ``credit_return`` ``prove`` and ``cover``
      - 40 to 57 s
    * - ``voq_manager`` ``crrd_bmc``, ``crrd_og_bmc``
@@ -1620,8 +1711,11 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as its longest task (``crrd_og_bmc`` of
 the VOQ manager or ``im_bmc`` of the cell buffer) when cores are free. The
-whole target, which starts 22 tasks at once, was not run. Every file was
-run with at most two tasks at a time, and every task passed.
+whole target, which starts 33 tasks at once, was not run. Every file was
+run with at most two tasks at a time, and every task passed. The tasks of
+the dispatch matcher and the CM arbiter were timed with a load average of
+50 to 70 on the 8 cores, so their times are several times their processor
+time.
 
 Per-VOQ order from admission to dispatch has no single proof, and the
 credit invariant with the IM side and resynchronization has none. In
