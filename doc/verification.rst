@@ -1512,13 +1512,15 @@ stopped unfinished after 15 minutes for CRRD with bound 32, 12 minutes with
 bound 20 and 6 minutes with bound 12, and after 6 minutes for CMSD with bound
 30, so the tasks are bounded.
 
-The CM wrapper drives one arbiter with three IMs. Its progress tasks count,
-per set, how many phase-2 rounds in a row a chosen IM presents a request
-for a chosen output and gets no regular grant, and restart the count when
-the IM presents no such request. Masking restarts it too, because a masked CM takes
-no request. The distance from the pointer to the IM falls at every loss,
-since the pointer moves one past a winner that lies before the IM, so the
-count is at most ``Modules`` - 1.
+The CM wrapper drives one arbiter with three IMs. The CMSD build uses the
+CRRD arbiter logic, because the scheme only adds open grants there, so the
+CRRD tasks cover it. The CM progress tasks count, per set, how many phase-2
+rounds in a row a chosen IM presents a request for a chosen output and gets
+no regular grant, and restart the count when the IM presents no such
+request. Masking restarts it too, because a masked CM takes no request. The
+distance from the pointer to the IM falls at every loss, since the pointer
+moves one past a winner that lies before the IM, so the count is at most
+``Modules`` - 1.
 
 The VOQ manager wrapper admits a cell only into a VOQ of the module that is
 not blocked, at most one per ingress port and cycle. Grant messages (with
