@@ -86,7 +86,8 @@ Not built or not run
   dispatch has no single proof, and the credit invariant has a proof of the
   output-module side only. The progress proof of the matcher is bounded to
   288 cycles (36 slots), because ``abc pdr`` did not close it, and its bound
-  of 32 matchings at the proof size is checked, not derived in closed form.
+  of 32 matchings at the proof size is neither derived nor shown to hold
+  (see the weakness below).
 * The whole ``make formal`` target, which starts 33 tasks at once, has not
   run since the CM arbiter proof and the CRRD-OG and progress-cover tasks of
   the matcher were added. Those two files were run one or two tasks at a
@@ -117,6 +118,12 @@ Weaknesses
   the read of ``admit.blocked`` can pass the end of its range, at
   ``N = M = K = 4``). Whether such a read can reach an output has not been
   checked, and the reads should be removed from the RTL.
+* No bound on how long a waiting VOQ can go without a regular grant is
+  known once phase 2 can be lost. At the proof size (two IMs, two links,
+  four VOQs per IM) with the other IM's requests chosen freely, a VOQ
+  eligible at every phase 1 was left without a grant for 21 matchings in a
+  row in both CRRD and CMSD, and longer lead-ins from reset gave longer
+  runs. The starvation watchdog is the only guard in the RTL.
 * Three one-line changes of the matcher's generate loops build in the
   simulator but are refused by slang, so ``make lint`` catches them and no
   test does.

@@ -1412,7 +1412,8 @@ leaves a cover statement unreached.
        comes from a round-robin model of the CM output arbiters, described
        below.
      - ``abc bmc3``, bounded to 288 cycles (36 slots) from reset
-     - passed to depth 288
+     - passed to depth 288, which does not show that the bound holds
+       (see below)
    * - ``akm_dispatch_matcher`` (tasks ``crrd_cover``, ``cmsd_cover``,
        ``og_cover``, ``crrd_prog_cover``, ``cmsd_prog_cover``) and
        ``akm_central_arbiter`` (tasks ``crrd_cover``, ``og_cover``)
@@ -1504,13 +1505,19 @@ which v is not matched, and it is at most 2 × ``Links`` ×
 and then loses can raise that sum, because links that match after v may
 move past it, so the formula chosen for ``MissBound`` (twice that maximum,
 once per parity) is not proved by this argument. At this size it is checked
-only by the bounded tasks. On copies of the wrapper with smaller bounds,
-``abc bmc3`` found 12 misses in a row for CRRD (bound 11 fails at step 121,
-bound 12 passes to 128 cycles, 15 to 152 and 20 to 200) and 21 for CMSD
-(bound 20 fails at step 193, bound 30 passes to 272 cycles). ``abc pdr`` was
-stopped unfinished after 15 minutes for CRRD with bound 32, 12 minutes with
-bound 20 and 6 minutes with bound 12, and after 6 minutes for CMSD with bound
-30, so the tasks are bounded.
+only by the bounded tasks, and that check is weak. On copies of the wrapper
+with smaller bounds, ``abc bmc3`` found 12 misses in a row for CRRD within
+128 cycles (bound 11 fails at step 121, bound 20 passes to 200 cycles) and 21
+for CMSD (bound 20 fails at step 193, bound 30 passes to 272 cycles). With
+the separation assertions removed from the copy, ``abc pdr`` then found 13
+misses in a row for CRRD at step 481 (bound 12) and 21 at step 281 (bound
+20). Longer runs from reset set up the CM pointers and link pointers for
+longer runs of misses, so a bounded task that passes 288 cycles does not
+show that 32 holds, and it is not known whether any bound holds at this size
+under free requests of the other IM. ``abc pdr`` on the CRRD task with bound
+32 was stopped unfinished after 15 minutes in one run and was still open
+after 30 minutes in
+another.
 
 The CM wrapper drives one arbiter with three IMs. The CMSD build uses the
 CRRD arbiter logic, because the scheme only adds open grants there, so the

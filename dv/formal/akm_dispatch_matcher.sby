@@ -5,8 +5,10 @@
 # every phase 1 is not left undispatched by more than MissBound = 32
 # matchings in a row while the CM output arbiters run their round robin
 # against free requests of the other IM. They are bounded to 288 cycles
-# (36 slots), which covers a run of 33 misses from the first slot. abc pdr
-# did not close them. CRRD-OG uses the CRRD matcher logic.
+# (36 slots), which covers a run of 33 misses from the first slot but not
+# the longer lead-ins after which abc pdr found longer runs with smaller
+# bounds, so a pass does not show that the bound holds. abc pdr did not
+# close them. CRRD-OG uses the CRRD matcher logic.
 [tasks]
 crrd_sep crrd sep
 cmsd_sep cmsd sep
