@@ -1515,9 +1515,8 @@ misses in a row for CRRD at step 481 (bound 12) and 21 at step 281 (bound
 longer runs of misses, so a bounded task that passes 288 cycles does not
 show that 32 holds, and it is not known whether any bound holds at this size
 under free requests of the other IM. ``abc pdr`` on the CRRD task with bound
-32 was stopped unfinished after 15 minutes in one run and was still open
-after 30 minutes in
-another.
+32 was stopped unfinished after 15 minutes in one run and after 36 minutes
+in another.
 
 The CM wrapper drives one arbiter with three IMs. The CMSD build uses the
 CRRD arbiter logic, because the scheme only adds open grants there, so the
