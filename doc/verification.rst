@@ -1679,10 +1679,11 @@ With ``a_idle_set_holds``, ``a_persistent_request_wins`` and the
 phase-2 form of ``a_progress``, the 30 rows of the ``matcher`` group,
 ``top_single_4``, ``top_uniform_crrd``, ``top_uniform_cmsd``,
 ``top_uniform_crrd_og``, ``top_reset``, ``top_registers_crrd``,
-``top_registers_cmsd``, ``fault_mask_in_flight`` and ``fault_resync_race``
-passed. On a copy of the checkers, ``a_progress`` with a bound of 1 and
+``top_registers_cmsd``, ``fault_mask_in_flight``, ``fault_resync_race`` and
+the six worked-example rows (``ex_``) passed. On a copy of the checkers, ``a_progress`` with a bound of 1 and
 ``a_persistent_request_wins`` with a bound of 1 loss both fired in
-``top_uniform_crrd``. No 64-port row was run with these assertions.
+``top_uniform_crrd``. Of the 64-port rows only ``top_single_8`` was run
+with these assertions, and it passed.
 
 .. list-table:: Run time of each task in two runs on 8 cores shared with other jobs, at most two tasks at a time
    :header-rows: 1
