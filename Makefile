@@ -6,7 +6,7 @@ BUILD_DIR   := build
 MACRO_VIEWS := -F dv/sram/sram_models.f
 JOBS        ?= $(shell nproc)
 
-.PHONY: all ci lint test elab model mutants coverage synth pnr tools clean
+.PHONY: all ci lint test elab model mutants survivors coverage synth pnr tools clean
 
 all: ci
 
@@ -64,6 +64,11 @@ model-%:
 mutants: tools
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --work $(BUILD_DIR)/mutants
 
+# survivors: equivalence proofs of the matcher mutants that no unit test catches, outside CI
+survivors:
+	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
+	python3 dv/unit/dispatch_matcher/check_survivors.py --jobs $(JOBS) --work $(BUILD_DIR)/survivors
+
 # synth: 64-port build of each scheme
 include tools/synth.mk
 
@@ -79,7 +84,8 @@ coverage:
 	python3 dv/coverage/run_coverage.py dv/tests.txt --jobs $(JOBS) --work $(BUILD_DIR)/coverage
 
 # formal: proofs at small sizes, one SymbiYosys run per file in dv/formal
-PROOFS := cell_buffer rr_arbiter dispatch_matcher credit_return voq_manager voq_order credit_pair
+PROOFS := cell_buffer rr_arbiter dispatch_matcher credit_return voq_manager voq_order credit_pair \
+          central_arbiter
 
 .PHONY: formal
 

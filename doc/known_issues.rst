@@ -102,15 +102,16 @@ Not built or not run
   three resynchronizations of the port it passes to 64 cycles in the target
   (96 by hand), which checks the invariant for only 15 cycles (47) after the
   earliest one ends. The cell buffer proofs cover cell ids and tags, not
-  beat data. The progress proof of the matcher assumes that every phase-1
-  match wins phase 2.
-* The whole ``make formal`` target, which starts 36 tasks at once, has run
+  beat data. The progress proof of the matcher is bounded to
+  288 cycles (36 slots), because ``abc pdr`` did not close it, and its bound
+  of 32 matchings at the proof size is neither derived nor shown to hold
+  (see Weaknesses).
+* The whole ``make formal`` target, which starts 47 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.
-* ``dv/unit/dispatch_matcher/check_survivors.py``, which proves 22 one-line
-  changes of the matcher equivalent, is not run by any make target (about 20
-  minutes on two jobs).
+* ``make survivors``, which proves 22 one-line changes of the matcher
+  equivalent, is not part of ``make ci`` (26 minutes on two jobs).
 * The 64-port fill test reaches the fill level that the lane-headroom rule
   predicts, but never a full lane, because the rule blocks a VOQ first. A
   full IM lane is reached at the top level only by
@@ -147,6 +148,12 @@ Weaknesses
   the read of ``admit.blocked`` can pass the end of its range, at
   ``N = M = K = 4``). Whether such a read can reach an output has not been
   checked, and the reads should be removed from the RTL.
+* No bound on how long a waiting VOQ can go without a regular grant is
+  known once phase 2 can be lost. At the proof size (two IMs, two links,
+  four VOQs per IM) with the other IM's requests chosen freely, a VOQ
+  eligible at every phase 1 was left without a grant for 21 matchings in a
+  row in both CRRD and CMSD, and longer lead-ins from reset gave longer
+  runs. The starvation watchdog is the only guard in the RTL.
 * Three one-line changes of the matcher's generate loops build in the
   simulator but are refused by slang, so ``make lint`` catches them and no
   test does.
