@@ -239,6 +239,11 @@ the broadcast cycle.
        ignored.
      -
 
+The IM registers every credit bus at its input before any logic, so a reply
+on the bus in cycle ``x`` is taken in cycle ``x + 1`` and applied at the end
+of cycle ``x + 2``. With 8 IMs the last reply is on the bus in cycle 5 of slot
+``S+4`` and is applied at the end of cycle 7 of that slot.
+
 If a VOQ is still frozen ``RESYNC_TIMEOUT`` slots after ``S``, its IM reports
 ``EvResyncTimeout`` and the fault manager restarts the resynchronization of
 that port with the next epoch. ``RESYNC_TIMEOUT`` is never less than 8 slots,

@@ -187,7 +187,9 @@ Each pair of IM ``i`` and egress port ``p`` owns 8 cells of the OM. A credit
 is taken by a phase-1 match and returned when the cell leaves the OM buffer
 (its last beat is read) or is found lost. A credit message on the credit bus
 of port ``p`` in cycle ``t`` is added to the IM's count at the end of cycle
-``t+1`` and is usable in the slot sample taken at that edge or later.
+``t+2`` and is usable in the slot sample taken at that edge or later. The
+extra cycle is a register at the IM input, which takes the bus across the die
+before any logic.
 
 Egress
 ------

@@ -141,7 +141,7 @@ edge (see `Open grants`_).
      - +1
      -
      -
-   * - credit message registered in the previous cycle
+   * - credit taken from the input register in the previous cycle
      - any
      -
      -
@@ -205,7 +205,7 @@ and the phase-1 matches of the ending slot. VOQ ``v`` is eligible when
 * ``credit_count[v]`` after the edge is at least 1.
 
 The sample therefore includes cells admitted in cycle 7 and credits of
-messages that arrived in cycle 6. A VOQ matched in phase 1 with its last
+messages registered in cycle 6, which were on the bus in cycle 5. A VOQ matched in phase 1 with its last
 uncommitted cell or its last credit is not eligible in the next slot. A VOQ
 unfrozen by a reply at the end of cycle 7 joins the sample one slot later.
 
@@ -329,8 +329,13 @@ links that carry no cell to OM(j).
 Credits
 -------
 
-Every egress port ``p`` has a 2-bit epoch in the IM, 0 after reset. A message
-on ``credits[p]`` is good in cycle ``t`` when ``valid = 1``, ``source = i``,
+Every message on ``credits[p]`` is first registered at the IM input
+(``credit_message``), with no logic before the register, so a message on the
+bus in cycle ``t - 1`` is seen in cycle ``t``. The rules below, and those of
+the resynchronization, apply to that registered message.
+
+Every egress port ``p`` has a 2-bit epoch in the IM, 0 after reset. A
+registered message is good in cycle ``t`` when ``valid = 1``, ``source = i``,
 the parity is good and ``epoch`` equals the epoch of ``p`` in cycle ``t``. A
 good message with ``reply = 0`` is a credit when ``v = h*K + j`` is not frozen
 in cycle ``t``, and its count is added to ``credit_count[v]`` at the end of

@@ -274,8 +274,13 @@ module akm_fabric_checker
     end
   end
 
+  // The IMs register every message at their inputs, and the checks below look
+  // at that register. A message still on the bus counts as in flight.
+  credit_msg_t [P-1:0] bus_message;
+
   for (genvar p = 0; p < P; p++) begin : g_check_credit
-    assign message[p] = credit_bus[p].message;
+    assign bus_message[p] = credit_bus[p].message;
+    always @(posedge clk) message[p] <= bus_message[p];
   end
 
   // cells written to each voq list, by the cycle of their beat-0 write
@@ -384,6 +389,10 @@ module akm_fabric_checker
           on_bus = bus_previous[i][p];
           if (message[p].valid && !message[p].reply && int'(message[p].source) == i) begin
             on_bus += int'(message[p].count);
+          end
+          if (bus_message[p].valid && !bus_message[p].reply
+              && int'(bus_message[p].source) == i) begin
+            on_bus += int'(bus_message[p].count);
           end
           sum = int'(credits[i][v]) + int'(inflight[i][v]) + wire_cells[i][p].size() +
               int'(pending[j][h][i]) + on_bus + int'(pair_occupancy[j][h][i]);

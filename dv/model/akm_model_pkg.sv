@@ -331,7 +331,7 @@ package akm_model_pkg;
       admissions.push_back(update);
     endfunction
 
-    // a message with good parity on the credit bus of egress port p
+    // a message with good parity in the input register of egress port p in the IMs
     function void credit_message(int port, int source, bit reply, int message_epoch, int count);
       credit_message_t message;
       message.port   = port;

@@ -10,9 +10,10 @@ module tb_model_only;
   localparam int OmWriteDelay = ImToOmLatency;
   // earliest egress read of beat 0 after its om write
   localparam int EgressReadDelay = 2;
-  // egress read of beat 0 to the freed pulse, and the pulse to its credit message on the bus
+  // egress read of beat 0 to the freed pulse, and the pulse to its credit message in the
+  // input register of the im, one cycle behind the bus
   localparam int FreedDelay = 10;
-  localparam int CreditSendDelay = 2;
+  localparam int CreditSendDelay = 3;
 
   typedef struct {
     longint cycle;

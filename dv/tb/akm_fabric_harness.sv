@@ -179,8 +179,9 @@ module akm_fabric_harness
     end
   end
 
+  // the model takes credit messages as the IMs register them at their inputs
   for (genvar p = 0; p < P; p++) begin : g_credit_watch
-    assign credit_message[p] = dut.credit_bus[p].message;
+    always @(posedge clk) credit_message[p] <= dut.credit_bus[p].message;
   end
 
   // slot-accurate match check at the IM readers

@@ -95,9 +95,21 @@ module akm_voq_manager
   end
 
   // credit bus of egress port j*Ports+h feeds VOQ h*Modules+j
+  credit_msg_t [Queues-1:0] credit_input;
+
   for (genvar j = 0; j < Modules; j++) begin : g_credit_module
     for (genvar h = 0; h < Ports; h++) begin : g_credit_port
-      assign credit_message[h*Modules+j] = credits[j*Ports+h].message;
+      assign credit_input[h*Modules+j] = credits[j*Ports+h].message;
+    end
+  end
+
+  // The credit buses run from every OM across the die, so they are registered
+  // here before any logic.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      credit_message <= '0;
+    end else begin
+      credit_message <= credit_input;
     end
   end
 
