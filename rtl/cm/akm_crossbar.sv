@@ -20,6 +20,7 @@ module akm_crossbar
   localparam int LoadCycle = (SwitchCycle + SlotCycles - 1) % SlotCycles;
   localparam int PendingCycle = 1;
   localparam int LoadOffset = CentralIndex + ImToLinkLatency - 1;
+  localparam int SelectSpan = 2 ** ModuleWidth;
 
   if (LoadOffset <= PendingCycle || LoadOffset > PendingCycle + SlotCycles) begin : g_bad_phase
     $error("crossbar copy point does not fit central index %0d", CentralIndex);
@@ -38,6 +39,8 @@ module akm_crossbar
   link_side_t [       Modules-1:0]                  in_side;
   logic       [       Modules-1:0][  BeatWidth-1:0] out_data;
   link_side_t [       Modules-1:0]                  out_side;
+  logic       [    SelectSpan-1:0][  BeatWidth-1:0] select_data;
+  link_side_t [    SelectSpan-1:0]                  select_side;
 
   akm_slot_timer u_slot_timer (
       .clk        (clk),
@@ -73,6 +76,18 @@ module akm_crossbar
     assign link_out[link].side = out_side[link];
   end
 
+  // Select values past the last IM read an idle link, so that a smaller fabric
+  // has no read past the end of the inputs.
+  for (genvar link = 0; link < SelectSpan; link++) begin : g_select
+    if (link < Modules) begin : g_used
+      assign select_data[link] = in_data[link];
+      assign select_side[link] = in_side[link];
+    end else begin : g_idle
+      assign select_data[link] = '0;
+      assign select_side[link] = '0;
+    end
+  end
+
   // output registers
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -80,7 +95,7 @@ module akm_crossbar
     end else begin
       for (int output_index = 0; output_index < Modules; output_index++) begin
         out_side[output_index] <= active_valid[output_index] ?
-            in_side[active_select[output_index]] : '0;
+            select_side[active_select[output_index]] : '0;
       end
     end
   end
@@ -89,7 +104,7 @@ module akm_crossbar
   always_ff @(posedge clk) begin
     for (int output_index = 0; output_index < Modules; output_index++) begin
       out_data[output_index] <= active_valid[output_index] ?
-          in_data[active_select[output_index]] : '0;
+          select_data[active_select[output_index]] : '0;
     end
   end
 

@@ -30,6 +30,7 @@ module akm_ingress_port
   localparam int StagingCells = 2;
   localparam int FabricPort = ModuleIndex * Ports + PortIndex;
   localparam int EventQueueDepth = 2;
+  localparam int VoqSpan = 2 ** VoqWidth;
 
   // counter items
   localparam int CountAccepted = 0;
@@ -209,14 +210,20 @@ module akm_ingress_port
   logic                    head_served;
   logic                    check_enters;
   logic [StagingCells-1:0] waiting_kept;
+  logic [     VoqSpan-1:0] voq_blocked;
+
+  // Pad the blocked flags to every VOQ index, so that a smaller fabric has no
+  // read past the end of them. An index past the fabric never comes from a good
+  // cell.
+  assign voq_blocked          = VoqSpan'(admit.blocked);
 
   assign waiting_any          = (waiting != '0);
   assign candidate_valid      = waiting_any || check_good;
   assign candidate_slot       = waiting_any ? head_slot : check_slot;
   assign candidate_voq        = waiting_any ? waiting_voq[head_slot] : check_voq;
   assign admission_try        = buffer_write.reserve_ready && (!pending_valid || write_start);
-  assign admit_fire           = candidate_valid && admission_try && !admit.blocked[candidate_voq];
-  assign limit_drop           = candidate_valid && admission_try && admit.blocked[candidate_voq];
+  assign admit_fire           = candidate_valid && admission_try && !voq_blocked[candidate_voq];
+  assign limit_drop           = candidate_valid && admission_try && voq_blocked[candidate_voq];
   assign head_served          = waiting_any && admission_try;
   assign check_enters         = check_good && (waiting_any || !admission_try);
   assign waiting_kept         = waiting & ~(head_served ? StagingCells'(1) << head_slot : '0);
