@@ -377,9 +377,9 @@ The output modules are modelled by their timing alone: beat 0 of a cell
 dispatched on link ``r`` is written in the OM ``ImToOmLatency`` cycles after
 its IM read, the egress reader of OP(j,h) starts one cell per slot in slot
 cycle ``h`` and no earlier than 2 cycles after that write, and the credit
-message is on the bus 12 cycles after the egress read of beat 0 (the freed
-pulse 10 cycles after the read, and the earliest message 2 cycles after the
-pulse). Delivered throughput is the number of cells started by egress
+message reaches the input register of the IM 13 cycles after the egress read
+of beat 0 (the freed pulse 10 cycles after the read, the earliest message on
+the bus 2 cycles after the pulse, and the register one cycle later). Delivered throughput is the number of cells started by egress
 readers in the measured slots divided by ``64`` times the number of measured
 slots. A run fails below 94%.
 
@@ -393,22 +393,22 @@ slots. A run fails below 94%.
      - peak IM cells
      - target
    * - CRRD
-     - 94.60%
-     - 57 of 1,216,397
+     - 94.58%
+     - 119 of 1,216,397
      - 0.063
-     - 1,877
+     - 1,896
      - 94%, met
    * - CMSD
-     - 94.88%
+     - 94.89%
      - 0
      - 0.056
-     - 856
+     - 861
      - 94%, met
    * - CRRD-OG
-     - 95.04%
+     - 95.03%
      - 0
      - 0.47 (96% of them taken by open grants)
-     - 238
+     - 217
      - 94%, met
 
 The rows ``model_throughput_crrd``, ``model_throughput_cmsd`` and
@@ -422,6 +422,8 @@ with ``scheme`` set to ``crrd``, ``cmsd`` or ``crrdog``. A run takes about
 ``traffic_seed`` plusargs change the traffic, and ``ports``, ``links`` and
 ``modules`` set ``N``, ``M`` and ``K``.
 
+The figures in the rest of this section were measured before the IM input
+register of the credit bus was added, with a credit loop one cycle shorter.
 CRRD has the least margin. With traffic seeds 2, 3 and 4 it delivers 94.51%,
 94.55% and 94.57%. Its queues must grow deep before the pointers
 desynchronize: with 1,000,000 cells per IM it delivers the same 94.60% as with
