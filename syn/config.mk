@@ -33,9 +33,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(LAYOUT_BLOCK_BC_
 # can route and strap its own M7 over them.
 ifeq ($(LAYOUT_UNIT),top)
 export PDN_TCL           = $(LAYOUT_HOME)/pdn_top.tcl
+export MACRO_PLACEMENT_TCL  = $(LAYOUT_HOME)/top_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)/top_pins.tcl
 export MAX_ROUTING_LAYER = M7
 export CORE_UTILIZATION  = 30
 export PLACE_DENSITY     = 0.40
+
+# The timing repair of the clock tree step grew past 16 GB on the top while
+# thousands of endpoints failed. It is held to the worst 5% of the failing
+# endpoints, besides the worst slack, and skips its last pass.
+export TNS_END_PERCENT   = 5
+export SKIP_LAST_GASP    = 1
 else ifeq ($(LAYOUT_UNIT),cm)
 # the central module is bounded by its 2,363 pins, not by its cells
 export MAX_ROUTING_LAYER = M6
