@@ -70,6 +70,8 @@ module akm_credit_pair_checker
         logic                      resync_active;
         logic                      resumed;
         logic [      SumWidth-1:0] on_bus;
+        credit_msg_t               input_message;
+        logic [      SumWidth-1:0] at_input;
         logic [      SumWidth-1:0] pair_sum;
 
         assign read_now = g_im[i].u_input_module.u_voq_manager.dispatch_now[Voq];
@@ -78,6 +80,7 @@ module akm_credit_pair_checker
         assign freeze_pending = g_im[i].u_input_module.u_voq_manager.u_resync.freeze_staged[Voq]
             || g_im[i].u_input_module.u_voq_manager.u_resync.freeze_next[Voq];
         assign reply_apply = g_im[i].u_input_module.u_voq_manager.u_resync.reply_apply[Voq];
+        assign input_message = g_im[i].u_input_module.u_voq_manager.credit_message[Voq];
 
         // cells read from the VOQ that the OM has neither counted nor found lost
         always_comb begin
@@ -131,12 +134,17 @@ module akm_credit_pair_checker
         assign on_bus = (message[PortIndex].valid && !message[PortIndex].reply
                          && int'(message[PortIndex].source) == i)
             ? SumWidth'(message[PortIndex].count) : '0;
+        assign at_input = (input_message.valid && !input_message.reply
+                           && int'(input_message.source) == i
+                           && credit_parity(input_message) == input_message.parity)
+            ? SumWidth'(input_message.count) : '0;
         assign pair_sum = SumWidth'(g_im[i].u_input_module.u_voq_manager.credit_count[Voq])
             + SumWidth'(g_im[i].u_input_module.u_voq_manager.arrival_count[Voq])
             + SumWidth'(g_im[i].u_input_module.u_voq_manager.inflight_count[Voq])
             + SumWidth'(on_link)
             + SumWidth'(g_om[j].u_output_module.u_credit_return.pending_count[h][i])
             + on_bus
+            + at_input
             + SumWidth'(g_om[j].u_output_module.u_credit_return.pair_occupancy[h][i]);
 
         a_pair_credits :
