@@ -5,7 +5,8 @@ module akm_fault_manager_checker
     parameter int LogCountWidth = 7,
     parameter int Links         = 8,
     parameter int FabricPorts   = 64,
-    parameter int Modules       = 8
+    parameter int Modules       = 8,
+    parameter int Ports         = 8
 ) (
     input logic clk,
     input logic rst,
@@ -46,7 +47,12 @@ module akm_fault_manager_checker
     input logic [    Modules-1:0] module_pending,
     input logic [    Modules-1:0] module_served,
     input logic [    Modules-1:0] module_new,
-    input logic                   resync_update
+    input logic                   all_pending,
+
+    input logic                       resync_update,
+    input resync_scope_e              resync_scope,
+    input logic [FabricPortWidth-1:0] resync_index,
+    input logic [      SlotWidth-1:0] slot_number
 );
 
   default clocking @(posedge clk);
@@ -179,8 +185,52 @@ module akm_fault_manager_checker
     assert property (module_new[om] |=> module_pending[om]);
   end
 
+  // Broadcasts that cover one port are at least ResyncSpacing slots apart, because every
+  // reply of the first must be applied before the second advances the epoch.
+  localparam int ResyncSpacing = 7;
+  localparam int ResyncWaitCycles = ResyncSpacing * SlotCycles + 1;
+
+  logic [FabricPorts-1:0]                covered;
+  logic [FabricPorts-1:0]                recent;
+  logic [FabricPorts-1:0][SlotWidth-1:0] recent_slot;
+
+  always_comb begin
+    for (int port = 0; port < FabricPorts; port++) begin
+      covered[port] = resync_update && ((resync_scope == ResyncAll)
+          || (resync_scope == ResyncModule && int'(resync_index) == port / Ports)
+          || (resync_scope == ResyncPort && int'(resync_index) == port));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      recent      <= '0;
+      recent_slot <= '0;
+    end else begin
+      for (int port = 0; port < FabricPorts; port++) begin
+        if (covered[port]) begin
+          recent[port]      <= 1'b1;
+          recent_slot[port] <= slot_number;
+        end else if (SlotWidth'(slot_number - recent_slot[port]) >= SlotWidth'(ResyncSpacing)) begin
+          recent[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < FabricPorts; port++) begin : g_spacing
+    a_resync_spacing :
+    assert property (covered[port] && recent[port]
+                     |-> SlotWidth'(slot_number - recent_slot[port]) >= SlotWidth'(ResyncSpacing));
+  end
+
+  // a waiting request is broadcast, or another one is, once its window has run out
   a_resync_served :
-  assert property ((port_pending != '0) || (module_pending != '0) |=> resync_update);
+  assert property ((port_pending != '0) || (module_pending != '0) || all_pending
+                   |-> ##[1:ResyncWaitCycles] resync_update);
+
+  c_resync_spaced :
+  cover property ((covered & recent) != '0);
 
   c_log_full :
   cover property (int'(log_count) == LogEntries && low_valid);
@@ -196,7 +246,8 @@ endmodule
 bind akm_fault_manager akm_fault_manager_checker #(
     .Links      (Links),
     .FabricPorts(FabricPorts),
-    .Modules    (Modules)
+    .Modules    (Modules),
+    .Ports      (Ports)
 ) u_fault_manager_checker (
     .clk            (clk),
     .rst            (rst),
@@ -234,7 +285,11 @@ bind akm_fault_manager akm_fault_manager_checker #(
     .module_pending (module_pending),
     .module_served  (module_served),
     .module_new     (module_new),
-    .resync_update  (resync_update)
+    .all_pending    (all_pending),
+    .resync_update  (resync_update),
+    .resync_scope   (resync_scope),
+    .resync_index   (resync_index),
+    .slot_number    (slot_number)
 );
 
 // Masking and link error counts against the errors detected in the units, delayed by the

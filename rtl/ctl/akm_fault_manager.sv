@@ -40,6 +40,10 @@ module akm_fault_manager
   localparam int OmLane = Modules + Links;
   localparam int LinkKindWidth = 2;
 
+  // broadcast in slot t, freeze at S = t + 2, last reply applied in slot S + 4
+  localparam int ResyncBusySlots = 7;
+  localparam int ResyncBusyWidth = $clog2(ResyncBusySlots + 1);
+
   localparam int Classes = 7;
   localparam int OverflowClass = 6;
   localparam int CounterWidth = 32;
@@ -270,6 +274,13 @@ module akm_fault_manager
   logic                                all_pending;
   logic          [    FabricPorts-1:0] port_served;
   logic          [        Modules-1:0] module_served;
+  logic                                all_served;
+  logic          [    FabricPorts-1:0] port_busy;
+  logic          [        Modules-1:0] module_busy;
+  logic                                any_busy;
+  logic          [    FabricPorts-1:0] port_ready;
+  logic          [        Modules-1:0] module_ready;
+  logic                                all_ready;
   logic                                send_valid;
   resync_scope_e                       send_scope;
   logic          [FabricPortWidth-1:0] send_index;
@@ -300,6 +311,54 @@ module akm_fault_manager
     end
   end
 
+  // A port stays busy from a broadcast that covers it until every IM has applied that
+  // broadcast's reply, and no other broadcast may cover it meanwhile. A second one inside
+  // the window would advance the 2-bit epoch while replies are still on the credit bus,
+  // and four of them bring an IM back to the epoch of a stale reply.
+  logic [FabricPorts-1:0][ResyncBusyWidth-1:0] busy_slots;
+  logic                                        broadcast_slot_ends;
+
+  // the window counts slots of the broadcast cycle, which is the cycle after the send
+  assign broadcast_slot_ends = (slot_cycle == SlotCycleWidth'(LastSlotCycle - 1));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      busy_slots <= '0;
+    end else begin
+      for (int port = 0; port < FabricPorts; port++) begin
+        if (port_served[port]) begin
+          busy_slots[port] <= broadcast_slot_ends ?
+              ResyncBusyWidth'(ResyncBusySlots - 1) : ResyncBusyWidth'(ResyncBusySlots);
+        end else if (broadcast_slot_ends && busy_slots[port] != '0) begin
+          busy_slots[port] <= busy_slots[port] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < FabricPorts; port++) begin
+      port_busy[port] = (busy_slots[port] != '0);
+    end
+    for (int om = 0; om < Modules; om++) begin
+      module_busy[om] = (port_busy[om*Ports+:Ports] != '0);
+    end
+    any_busy = (port_busy != '0);
+  end
+
+  // A waiting wider request holds back the narrower ones that it covers, so that their
+  // windows run out and it cannot starve.
+  always_comb begin
+    all_ready = all_pending && !any_busy;
+    for (int om = 0; om < Modules; om++) begin
+      module_ready[om] = module_pending[om] && !module_busy[om] && !all_pending;
+      for (int port = 0; port < Ports; port++) begin
+        port_ready[om*Ports+port] = port_pending[om*Ports+port] && !port_busy[om*Ports+port]
+            && !module_pending[om] && !all_pending;
+      end
+    end
+  end
+
   // all first, then modules, then ports, each lowest index first
   always_comb begin
     send_valid    = 1'b0;
@@ -307,16 +366,18 @@ module akm_fault_manager
     send_index    = '0;
     port_served   = '0;
     module_served = '0;
-    if (all_pending) begin
+    all_served    = 1'b0;
+    if (all_ready) begin
       send_valid    = 1'b1;
       send_scope    = ResyncAll;
       port_served   = '1;
       module_served = '1;
-    end else if (module_pending != '0) begin
+      all_served    = 1'b1;
+    end else if (module_ready != '0) begin
       send_valid = 1'b1;
       send_scope = ResyncModule;
       for (int om = Modules - 1; om >= 0; om--) begin
-        if (module_pending[om]) send_index = FabricPortWidth'(om);
+        if (module_ready[om]) send_index = FabricPortWidth'(om);
       end
       for (int om = 0; om < Modules; om++) begin
         module_served[om] = (int'(send_index) == om);
@@ -324,10 +385,10 @@ module akm_fault_manager
           port_served[om*Ports+port] = (int'(send_index) == om);
         end
       end
-    end else if (port_pending != '0) begin
+    end else if (port_ready != '0) begin
       send_valid = 1'b1;
       for (int port = FabricPorts - 1; port >= 0; port--) begin
-        if (port_pending[port]) send_index = FabricPortWidth'(port);
+        if (port_ready[port]) send_index = FabricPortWidth'(port);
       end
       for (int port = 0; port < FabricPorts; port++) begin
         port_served[port] = (int'(send_index) == port);
@@ -346,7 +407,7 @@ module akm_fault_manager
     end else begin
       port_pending   <= (port_pending & ~port_served) | port_new;
       module_pending <= (module_pending & ~module_served) | module_new;
-      all_pending    <= all_new;
+      all_pending    <= (all_pending & !all_served) | all_new;
       resync_update  <= send_valid;
       resync_scope   <= send_valid ? send_scope : ResyncPort;
       resync_index   <= send_valid ? send_index : '0;
@@ -522,8 +583,5 @@ module akm_fault_manager
       regs.rsp_rdata <= reg_rdata;
     end
   end
-
-  logic unused_timer;
-  assign unused_timer = ^slot_cycle;
 
 endmodule
