@@ -1738,6 +1738,67 @@ module tb_faults
     end
   endtask
 
+  // A first resynchronization of a port, alone in its slot, and four more from the next slot
+  // on, all before the first one's replies arrive. Afterwards every pair must hold its credits.
+  task automatic test_resync_burst();
+    localparam int Rounds = 6;
+    localparam int BurstWrites = 4;
+    localparam int PairCredits = 8;
+    int port;
+    int broadcasts;
+    int count_before;
+    int short_pairs;
+    logic [31:0] value;
+    require_full_log = 0;
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyRandom, 70);
+    port = N + 1;
+    hot_port = port;
+    hot_percent = 20;
+    traffic_load = 400;
+    traffic_on = 1;
+    wait_slots(40);
+
+    for (int round = 0; round < Rounds; round++) begin
+      int seen;
+      int first_slot;
+      seen = resyncs.size();
+      reg_write(AKM_RESYNC_CTRL, 32'(port));
+      while (resyncs.size() == seen) wait_cycles(1);
+      first_slot = int'(slot_number);
+      while (int'(slot_number) == first_slot) wait_cycles(1);
+      repeat (BurstWrites) reg_write(AKM_RESYNC_CTRL, 32'(port));
+      wait_slots(40);
+      collect_log();
+    end
+
+    // the port still delivers, and every cell arrives
+    broadcasts = resyncs.size();
+    expect_at_least("resync broadcasts of the port", broadcasts, 2 * Rounds);
+    count_before = delivered_to(port);
+    wait_slots(40);
+    expect_at_least("cells to the port after the bursts", delivered_to(port) - count_before, 1);
+    hot_port = -1;
+    finish(200000);
+    check_frozen();
+
+    // with the OMs empty every pair holds all of its credits
+    short_pairs = 0;
+    for (int im = 0; im < K; im++) begin
+      for (int egress = 0; egress < P; egress++) begin
+        ind_read((AKM_SPACE_VOQ << AKM_IND_SPACE_SHIFT) | (im << AKM_IND_MODULE_SHIFT)
+                     | (AKM_VOQ_CREDITS << AKM_IND_KIND_SHIFT) | ((egress % N) * K + egress / N),
+                 value);
+        if (int'(value) != PairCredits) begin
+          short_pairs++;
+          tb_fail($sformatf("IM %0d holds %0d credits for port %0d after the drain, expected %0d",
+                            im, value, egress, PairCredits));
+        end
+      end
+    end
+    expect_value("pairs without their credits after the drain", short_pairs, 0);
+  endtask
+
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
     cell_t        data;
@@ -1784,6 +1845,7 @@ module tb_faults
       "c1_bad_grants":   test_c1_bad_grants();
       "c2_unexpected":   test_c2_unexpected();
       "sram_sbe":        test_sram_sbe();
+      "resync_burst":    test_resync_burst();
       default:           tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
