@@ -186,11 +186,17 @@ Resync requests
 ~~~~~~~~~~~~~~~
 
 Requests from the lanes and from RESYNC_CTRL set bits in three pending sets:
-one bit per fabric port, one per OM and one for the whole fabric. Each cycle
-the highest request (the whole fabric, else the lowest OM, else the lowest
-port) is registered onto ``resync_update``, ``resync_scope`` and
-``resync_index``, and every pending bit that it covers is cleared. Bits set
-in the same cycle stay pending, so no request is lost. The index of a port
+one bit per fabric port, one per OM and one for the whole fabric. A 3-bit
+counter per fabric port holds the port busy for 7 slots after a broadcast
+that covers it (Faults and recovery, Credit resynchronization). The counter is loaded in
+the cycle of the send and counts down at the end of cycle 6 of each slot,
+because a send is broadcast in the next cycle and so counts in that cycle's
+slot. A request is ready when its ports are free and no wider request that
+covers it is pending. Each cycle the highest ready request (the whole
+fabric, else the lowest OM, else the lowest port) is registered onto
+``resync_update``, ``resync_scope`` and ``resync_index``, and every pending
+bit that it covers is cleared. Bits set in the same cycle, and requests
+that are not ready, stay pending, so no request is lost. The index of a port
 request is the egress fabric port ``p = j*N + h`` and that of an OM request
 is ``j``. A lane request sets its pending bit in the cycle after it arrives.
 

@@ -208,8 +208,8 @@ through its event, which can be lost. The bit is registered in the cycle after
 detection and passes the module's event merge in one more cycle. For a
 detection in cycle ``c`` the request is held pending in the fault manager from
 cycle ``c + 3`` until a broadcast covers it, and that broadcast is in cycle
-``c + 4`` unless requests ahead of it are pending. Slot ``t`` is the slot of
-the broadcast cycle.
+``c + 4`` unless requests ahead of it are pending or the port is busy (see
+below). Slot ``t`` is the slot of the broadcast cycle.
 
 .. list-table::
    :header-rows: 1
@@ -244,11 +244,24 @@ on the bus in cycle ``x`` is taken in cycle ``x + 1`` and applied at the end
 of cycle ``x + 2``. With 8 IMs the last reply is on the bus in cycle 5 of slot
 ``S+4`` and is applied at the end of cycle 7 of that slot.
 
+A port is busy from the broadcast in slot ``t`` to the end of slot
+``t + 6``, in which every IM applies the last reply, and the fault manager
+broadcasts nothing that covers a busy port. Broadcasts that cover one port
+are therefore at least 7 slots apart. A request for a busy port stays
+pending and is broadcast in the first cycle after the port's window in
+which nothing ahead of it is pending. A pending OM or fabric request waits
+until every port that it covers is free, and the port requests that it
+covers wait with it, so it cannot be starved. The spacing keeps the 2-bit
+epochs from wrapping. Four more resynchronizations behind one whose replies
+are still due would bring an IM back to that reply's epoch, and the IM
+would take the stale reply, unfreeze and ignore the later one, losing the
+credits that the later snapshot discarded.
+
 If a VOQ is still frozen ``RESYNC_TIMEOUT`` slots after ``S``, its IM reports
 ``EvResyncTimeout`` and the fault manager restarts the resynchronization of
 that port with the next epoch. ``RESYNC_TIMEOUT`` is never less than 8 slots,
-which covers the snapshot and the replies of every IM. A new
-resynchronization of a port that is already being resynchronized restarts it.
+which covers the snapshot and the replies of every IM, so a restart always
+comes after the port's window.
 
 The Murphi model of the credit protocol (see the model checking document)
 settled the snapshot's wait, the discarding of unsent credits and the
