@@ -60,19 +60,19 @@ module akm_credit_pair_checker
         localparam int PortIndex = j * N + h;
         localparam int Voq = h * K + j;
 
-        logic                      read_now;
-        logic [   CreditWidth-1:0] landed;
-        logic [LinkCountWidth-1:0] on_link;
-        logic                      snapshot;
-        logic                      frozen;
-        logic                      freeze_pending;
-        logic                      reply_apply;
-        logic                      resync_active;
-        logic                      resumed;
-        logic [      SumWidth-1:0] on_bus;
-        credit_msg_t               input_message;
-        logic [      SumWidth-1:0] at_input;
-        logic [      SumWidth-1:0] pair_sum;
+        logic                             read_now;
+        logic        [   CreditWidth-1:0] landed;
+        logic        [LinkCountWidth-1:0] on_link;
+        logic                             snapshot;
+        logic                             frozen;
+        logic                             freeze_pending;
+        logic                             reply_apply;
+        logic                             resync_active;
+        logic                             resumed;
+        logic        [      SumWidth-1:0] on_bus;
+        credit_msg_t                      input_message;
+        logic        [      SumWidth-1:0] at_input;
+        logic        [      SumWidth-1:0] pair_sum;
 
         assign read_now = g_im[i].u_input_module.u_voq_manager.dispatch_now[Voq];
         assign snapshot = g_om[j].u_output_module.u_credit_return.snapshot[h];
@@ -136,8 +136,9 @@ module akm_credit_pair_checker
             ? SumWidth'(message[PortIndex].count) : '0;
         assign at_input = (input_message.valid && !input_message.reply
                            && int'(input_message.source) == i
-                           && credit_parity(input_message) == input_message.parity)
-            ? SumWidth'(input_message.count) : '0;
+                           && credit_parity(
+            input_message
+        ) == input_message.parity) ? SumWidth'(input_message.count) : '0;
         assign pair_sum = SumWidth'(g_im[i].u_input_module.u_voq_manager.credit_count[Voq])
             + SumWidth'(g_im[i].u_input_module.u_voq_manager.arrival_count[Voq])
             + SumWidth'(g_im[i].u_input_module.u_voq_manager.inflight_count[Voq])

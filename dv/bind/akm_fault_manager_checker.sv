@@ -49,10 +49,10 @@ module akm_fault_manager_checker
     input logic [    Modules-1:0] module_new,
     input logic                   all_pending,
 
-    input logic                       resync_update,
-    input resync_scope_e              resync_scope,
-    input logic [FabricPortWidth-1:0] resync_index,
-    input logic [      SlotWidth-1:0] slot_number
+    input logic                                resync_update,
+    input resync_scope_e                       resync_scope,
+    input logic          [FabricPortWidth-1:0] resync_index,
+    input logic          [      SlotWidth-1:0] slot_number
 );
 
   default clocking @(posedge clk);
