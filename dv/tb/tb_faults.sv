@@ -1744,8 +1744,10 @@ module tb_faults
     localparam int Rounds = 6;
     localparam int BurstWrites = 4;
     localparam int PairCredits = 8;
+    localparam int ResyncWindow = 7;
     int port;
     int broadcasts;
+    int held;
     int count_before;
     int short_pairs;
     logic [31:0] value;
@@ -1772,9 +1774,20 @@ module tb_faults
       collect_log();
     end
 
-    // the port still delivers, and every cell arrives
+    // the four writes of a round wait for the first broadcast's window of 7 slots
     broadcasts = resyncs.size();
     expect_at_least("resync broadcasts of the port", broadcasts, 2 * Rounds);
+    held = 0;
+    for (int e = 1; e < broadcasts; e++) begin
+      if (resyncs[e].slot - resyncs[e-1].slot < ResyncWindow) begin
+        tb_fail($sformatf("resyncs of port %0d in slots %0d and %0d", port, resyncs[e-1].slot,
+                          resyncs[e].slot));
+      end
+      if (resyncs[e].slot - resyncs[e-1].slot == ResyncWindow) held++;
+    end
+    expect_value("resyncs broadcast as the window ends", held, Rounds);
+
+    // the port still delivers, and every cell arrives
     count_before = delivered_to(port);
     wait_slots(40);
     expect_at_least("cells to the port after the bursts", delivered_to(port) - count_before, 1);
