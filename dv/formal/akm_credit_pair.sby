@@ -4,9 +4,9 @@
 # egress frees are free inputs. The prove tasks start no resynchronization
 # and are unbounded: k-induction closes at depth 10 on the helper invariants
 # of the wrapper, for each of the three builds. The resync task lets the
-# broadcast run freely and a cell land within the next data slot, and is
-# expected to fail: at step 55 the 2-bit epoch has wrapped and the IM takes
-# a stale reply, so the pair loses a credit.
+# broadcast run freely, apart from the spacing of 7 slots that the fault
+# manager keeps between broadcasts covering one port, and a cell land within
+# the next data slot. It is bounded to 64 cycles.
 [tasks]
 crrd_prove crrd prove
 crrd_og_prove crrd_og prove
@@ -24,7 +24,6 @@ cover: mode cover
 cover: depth 64
 resync: mode bmc
 resync: depth 64
-resync: expect fail
 
 [engines]
 prove: smtbmc yices

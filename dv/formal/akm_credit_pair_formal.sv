@@ -240,13 +240,18 @@ module akm_credit_pair_formal
   logic [SumWidth-1:0] in_flight;
   logic [SumWidth-1:0] in_om;
   logic [SumWidth-1:0] on_bus;
+  logic [SumWidth-1:0] at_input;
   logic [SumWidth-1:0] pair_total;
 
   assign held = SumWidth'(im.credit_count[Voq]);
   assign on_bus = (bus_message.valid && !bus_message.reply && int'(bus_message.source) == Source)
       ? SumWidth'(bus_message.count) : '0;
+  assign at_input = (im.credit_message[Voq].valid && !im.credit_message[Voq].reply
+                     && int'(im.credit_message[Voq].source) == Source)
+      ? SumWidth'(im.credit_message[Voq].count) : '0;
   assign in_flight = SumWidth'(im.inflight_count[Voq]) + SumWidth'(on_link)
-      + SumWidth'(om.pending_count[0][Source]) + on_bus + SumWidth'(im.arrival_count[Voq]);
+      + SumWidth'(om.pending_count[0][Source]) + on_bus + at_input
+      + SumWidth'(im.arrival_count[Voq]);
   assign in_om = SumWidth'(om.pair_occupancy[0][Source]);
   assign pair_total = held + in_flight + in_om;
 
@@ -276,6 +281,30 @@ module akm_credit_pair_formal
     if (reset_seen && !rst) begin
       if (!resync_active && !frozen) assert (pair_total == SumWidth'(OmCellsPerPair));
     end
+  end
+
+  // The fault manager broadcasts nothing that covers a port in the slot of a covering
+  // broadcast or in the ResyncSpacing - 1 slots after it.
+  localparam int ResyncSpacing = 7;
+  localparam int SpacingWidth = $clog2(ResyncSpacing + 1);
+
+  logic                    broadcast_seen;
+  logic [SpacingWidth-1:0] broadcast_age;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      broadcast_seen <= 1'b0;
+      broadcast_age  <= '0;
+    end else if (broadcast) begin
+      broadcast_seen <= 1'b1;
+      broadcast_age  <= im.slot_last ? SpacingWidth'(1) : '0;
+    end else if (im.slot_last && broadcast_age != SpacingWidth'(ResyncSpacing)) begin
+      broadcast_age <= broadcast_age + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (broadcast && broadcast_seen) assume (broadcast_age == SpacingWidth'(ResyncSpacing));
   end
 
   // Helper invariants for the induction. The three slot timers agree, the
