@@ -84,10 +84,11 @@ Not built or not run
   cycles). Per-VOQ order from admission to dispatch has no single proof. The
   credit invariant of one pair is proved without resynchronization and with
   the links, central modules and egress port abstracted. With
-  resynchronization its bounded run fails (see Weaknesses), so the invariant
-  after a resynchronization is checked in simulation only. The cell buffer
-  proofs cover cell ids and tags, not beat data. The progress proof of the
-  matcher assumes that every phase-1 match wins phase 2.
+  resynchronization it is bounded to 64 cycles, which hold one whole
+  resynchronization of the port, so sequences of them are checked in
+  simulation only. The cell buffer proofs cover cell ids and tags, not beat
+  data. The progress proof of the matcher assumes that every phase-1 match
+  wins phase 2.
 * The whole ``make formal`` target, which starts 29 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
@@ -106,16 +107,6 @@ Not built or not run
 
 Weaknesses
 ----------
-
-* Epochs are 2 bits wide, so an IM can take a stale reply. When four more
-  resynchronizations cover a port after one whose reply has not yet arrived
-  (within about five slots, for example from repeated bad-parity messages on
-  its credit bus), the IM's epoch has wrapped back to the reply's epoch. The
-  IM then applies that reply and unfreezes, ignores the reply of the later
-  snapshot, and loses the credits that the later snapshot discards, so the
-  pair keeps fewer than 8 credits for good. The ``crrd_resync`` task of the
-  credit pair proof reproduces it at step 55 and is marked to fail until it
-  is fixed. No simulation test reproduces it.
 
 * The error log and its merge path hold the events of one failed CM until
   its mask takes effect. A larger burst loses events before the log (at 64

@@ -1402,17 +1402,18 @@ leaves a cover statement unreached.
        credits in flight and OM occupancy sum to 8 in every cycle. Credits in
        flight are the VOQ's in-flight count (phase-1 reservations and granted
        cells not yet read), cells read and not yet counted or found lost by
-       the OM, the OM's pending credits, a message on the credit bus and a
-       message count the IM has taken but not yet added.
+       the OM, the OM's pending credits, a message on the credit bus or in
+       the IM's input register, and a message count the IM has taken but
+       not yet added.
      - ``smtbmc yices``, unbounded (k-induction, depth 10; cover 64 cycles)
      - proved
    * - ``akm_credit_pair``, CRRD with resynchronization (task
        ``crrd_resync``), the same size
      - The same sum outside a resynchronization of the port, with the
-       resync broadcast free and every cell landing within the next data
-       slot.
-     - ``abc bmc3``, bounded to 64 cycles, expected to fail
-     - fails at step 55 (known issue)
+       resync broadcast free apart from the fault manager's spacing of 7
+       slots and every cell landing within the next data slot.
+     - ``abc bmc3``, bounded to 64 cycles
+     - passed to depth 64
    * - ``akm_voq_manager`` with ``akm_dispatch_matcher``, CRRD and
        CRRD-OG (tasks ``crrd_bmc``, ``crrd_og_bmc``, ``crrd_cover``,
        ``crrd_og_cover``), ``Modules = Ports = Links = 2``
@@ -1628,8 +1629,11 @@ credits were cleared on a send, and ``a_read_has_cell`` fired in
    * - ``credit_pair`` ``crrd_cover``, ``cmsd_cover``, ``crrd_og_cover``
      - 32 s, 3 min 26 s and 4 min 41 s
    * - ``credit_pair`` ``crrd_resync``
-     - 3 min 36 s and 20 min 35 s, of which 2 min 3 s and 2 min 42 s were
-       processor time
+     - 8 min 11 s, of which 6 min 37 s processor time, on a copy of the
+       file with a longer time limit (``smtbmc yices`` on a second copy also
+       passed, in 10 min 7 s). A run with the file's own limit of 900 s, on
+       a machine with a load average near 30, reached step 53 and was
+       stopped by the limit.
    * - ``voq_manager`` ``crrd_bmc``, ``crrd_og_bmc``
      - 62 to 137 s and 3 min 25 s to 4 min 52 s
    * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
@@ -1639,12 +1643,14 @@ The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as its longest task (``crrd_og_bmc`` of
 the VOQ manager or ``crrd_og_cover`` of the credit pair) when cores are
 free. The whole target, which starts 29 tasks at once, was not run. Every
-file was run with at most two tasks at a time, and every task passed apart
-from ``crrd_resync``, which failed as it is marked to.
+file was run with at most two tasks at a time, and every task passed. After
+the spacing of resynchronizations was added, only ``crrd_resync`` and the
+three prove tasks of the credit pair were run again.
 
 Per-VOQ order from admission to dispatch has no single proof, and the
-credit invariant across a resynchronization is not proved, since its bounded
-run fails (see Cell buffer and credit pair proofs). In simulation the
+credit invariant across a resynchronization is checked only to 64 cycles,
+which hold one whole resynchronization of the port (see Cell buffer and
+credit pair proofs). In simulation the
 end-to-end scoreboard checks order, and the fabric checker and the credit
 pair checker check the credit invariant of every pair outside a
 resynchronization.
@@ -1723,39 +1729,46 @@ credit message carrying more than one credit (step 36), credits reserved, on
 the link and in the OM at once (step 34), and for CRRD-OG a taken open
 grant.
 
-The ``crrd_resync`` task lets the same broadcast reach both ends freely, with
-any scope and index and in any cycle, and assumes that a cell read in one
-data slot lands or is found lost before the end of the next, which is what
-the snapshot in slot ``S+3`` needs. The sum is asserted outside a
-resynchronization, which runs from a broadcast that covers the port until
-the IM applies a reply of its current epoch with no newer freeze staged.
-This bounded run fails at step 55. Five broadcasts cover the port in slot 0
-and four in slot 1, so the second group advances the 2-bit epoch by 4 and
-leaves it where the first group put it. The IM applies the reply of the
-first snapshot (slot 5) as one of its current epoch and unfreezes. The
-snapshot of the second group (slot 6) then discards the port's unsent
-credits and sends a reply that the unfrozen IM ignores, and the pair is left
-with 7. The task is marked ``expect fail`` so that ``make formal`` passes
-while it reproduces the fault, and it will report an error once the fault is
-fixed.
+The ``crrd_resync`` task lets the same broadcast reach both ends with any
+scope and index and in any cycle, apart from the spacing that the fault
+manager keeps: no broadcast that covers port 0 falls in the slot of an
+earlier one that covers it or in the 6 slots after it. It also assumes that
+a cell read in one data slot lands or is found lost before the end of the
+next, which is what the snapshot in slot ``S+3`` needs. The sum is asserted
+outside a resynchronization, which runs from a broadcast that covers the
+port until the IM applies a reply of its current epoch with no newer freeze
+staged. A broadcast in slot 0 has its last reply applied at about step 56,
+and the earliest next broadcast that covers the port is in slot 7, so the 64
+cycles of the run hold one whole resynchronization of the port and the
+broadcast of a second, but not its freeze or replies. Longer sequences are
+checked in simulation only.
 
-``akm_credit_pair_checker`` (``dv/bind``) asserts the same sum in
-simulation for every pair of the fabric, from the VOQ manager's credit,
-arrival and in-flight counts, the credit return's pending credits and pair
-occupancy, the message on the credit bus, and its own count per pair of
-cells read and not yet reported arrived or lost by the OM
-(``a_pair_credits``). It is bound to ``akm_fabric`` in ``dv/tb/tb_binds.sv``.
-The sum is not checked while a resynchronization covers the pair: from a
-credit message with bad parity on the port, an unexpected or misaligned cell
-at the OM, or a broadcast that covers the port, until the IM applies a reply
-of its current epoch with no newer freeze staged, and never while the VOQ is
-frozen. A snapshot clears the pair's count of cells on their way, because a
-cell dropped without its notice never arrives. A CM mask needs no exception,
-because the cells on a masked CM are delivered and lost phase-1 matches return
-their credits in the IM. ``a_link_count`` asserts that the OM never reports
-more cells of a pair than were read. At the end of a run the checker prints
-how many pair cycles it checked and how many of those followed a
-resynchronization.
+Without the spacing assumption, and before the IM registered its credit
+buses, the same run failed at step 55. Five broadcasts covered the port in
+slot 0 and four in slot 1, so the second group advanced the 2-bit epoch by 4
+and left it where the first group had put it. The IM applied the reply of
+the first snapshot (slot 5) as one of its current epoch and unfroze. The
+snapshot of the second group (slot 6) then discarded the port's unsent
+credits and sent a reply that the unfrozen IM ignored, and the pair was left
+with 7. The spacing in the fault manager removes this case.
+
+``akm_credit_pair_checker`` (``dv/bind``) asserts the same sum in simulation
+for every pair of the fabric, from the VOQ manager's credit, arrival and
+in-flight counts, the credit return's pending credits and pair occupancy,
+the message on the credit bus and in the IM's input register, and its own
+count per pair of cells read and not yet reported arrived or lost by the OM
+(``a_pair_credits``). It is bound to ``akm_fabric`` in
+``dv/tb/tb_binds.sv``. The sum is not checked while a resynchronization
+covers the pair: from a credit message with bad parity on the port, an
+unexpected or misaligned cell at the OM, or a broadcast that covers the
+port, until the IM applies a reply of its current epoch with no newer freeze
+staged, and never while the VOQ is frozen. A snapshot clears the pair's
+count of cells on their way, because a cell dropped without its notice never
+arrives. A CM mask needs no exception, because the cells on a masked CM are
+delivered and lost phase-1 matches return their credits in the IM.
+``a_link_count`` asserts that the OM never reports more cells of a pair than
+were read. At the end of a run the checker prints how many pair cycles it
+checked and how many of those followed a resynchronization.
 
 With both changed checkers, the 37 rows of the ``buffer`` group passed, and
 so did the 43 rows of ``tb_fabric``, ``tb_faults``, ``tb_registers``,
@@ -1776,6 +1789,11 @@ resynchronization. On copies of the tree, ``a_pair_credits`` fired in
 tag assertion of the buffer checker fired in ``buffer_om_full_rate`` when
 every cell was written with tag 0. The other 64-port rows were not run with
 the new checkers.
+
+After the IM input register was counted in the checker and the fault
+manager began to space resynchronizations, the 18 ``fault_`` rows at 16
+ports passed, ``fault_resync_burst`` among them. The other rows were not
+run again.
 
 Fault tests
 -----------
@@ -1993,6 +2011,17 @@ Tests
        boundary, the masking count and every link error count of CM 1 are 0
        after the unmask, cells cross CM 1 again, and nothing but the
        corrupted cells is lost.
+   * - ``resync_burst``
+     - 40% load with 20% to port ``N+1``, every egress port ready in 70% of
+       cycles. Six times, a ``RESYNC_CTRL`` write of port ``N+1`` that is
+       broadcast alone in its slot, then four more writes back to back from
+       the next slot on.
+     - The four writes of each round are broadcast as one, 7 slots after
+       the first, and no two broadcasts are closer. The port receives cells
+       after the bursts, the frozen check holds, nothing is lost, and after
+       the drain every pair reads 8 credits
+       (``VOQ_CREDITS``). Without the spacing of resynchronizations in the
+       fault manager, IM 2 read 7 credits for port 5.
 
 The frozen check follows every resync broadcast of slot ``t``, which takes
 effect at ``S = t + 2``. No cell for a covered port is dispatched in data
