@@ -98,15 +98,14 @@ Not built or not run
   after 43 cycles and is not in the target, and CMSD is not run. The credit
   invariant of one pair is proved without resynchronization and with the
   links, central modules and egress port abstracted. With
-  resynchronization its bounded run fails (see Weaknesses), and with at most
-  three resynchronizations of the port it passes to 64 cycles in the target
-  (96 by hand), which checks the invariant for only 15 cycles (47) after the
-  earliest one ends. The cell buffer proofs cover cell ids and tags, not
+  resynchronization it is bounded to 64 cycles, which hold one whole
+  resynchronization of the port, so sequences of them are checked in
+  simulation only. The cell buffer proofs cover cell ids and tags, not
   beat data. The progress proof of the matcher is bounded to
   288 cycles (36 slots), because ``abc pdr`` did not close it, and its bound
   of 32 matchings at the proof size is neither derived nor shown to hold
   (see Weaknesses).
-* The whole ``make formal`` target, which starts 47 tasks at once, has run
+* The whole ``make formal`` target, which starts 46 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.
@@ -129,15 +128,12 @@ Not built or not run
 Weaknesses
 ----------
 
-* Epochs are 2 bits wide, so an IM can take a stale reply. When four more
-  resynchronizations cover a port after one whose reply has not yet arrived
-  (within about five slots, for example from repeated bad-parity messages on
-  its credit bus), the IM's epoch has wrapped back to the reply's epoch. The
-  IM then applies that reply and unfreezes, ignores the reply of the later
-  snapshot, and loses the credits that the later snapshot discards, so the
-  pair keeps fewer than 8 credits for good. The ``crrd_resync`` task of the
-  credit pair proof reproduces it at step 55 and is marked to fail until it
-  is fixed. No simulation test reproduces it.
+* The fault manager serves pending resynchronization requests of single
+  ports lowest index first. A port whose request waits while more than
+  about 56 lower ports keep requesting could in principle wait without
+  bound. This follows from reading the design and was not seen in a test.
+  The fault manager checker asserts only that some broadcast follows a
+  pending request within one spacing window.
 * The error log and its merge path hold the events of one failed CM until
   its mask takes effect. A larger burst loses events before the log (at 64
   ports, a burst of bad-CRC discards on every ingress port lost 321 of 384

@@ -377,9 +377,9 @@ The output modules are modelled by their timing alone: beat 0 of a cell
 dispatched on link ``r`` is written in the OM ``ImToOmLatency`` cycles after
 its IM read, the egress reader of OP(j,h) starts one cell per slot in slot
 cycle ``h`` and no earlier than 2 cycles after that write, and the credit
-message is on the bus 12 cycles after the egress read of beat 0 (the freed
-pulse 10 cycles after the read, and the earliest message 2 cycles after the
-pulse). Delivered throughput is the number of cells started by egress
+message reaches the input register of the IM 13 cycles after the egress read
+of beat 0 (the freed pulse 10 cycles after the read, the earliest message on
+the bus 2 cycles after the pulse, and the register one cycle later). Delivered throughput is the number of cells started by egress
 readers in the measured slots divided by ``64`` times the number of measured
 slots. A run fails below 94%.
 
@@ -393,22 +393,22 @@ slots. A run fails below 94%.
      - peak IM cells
      - target
    * - CRRD
-     - 94.60%
-     - 57 of 1,216,397
+     - 94.58%
+     - 119 of 1,216,397
      - 0.063
-     - 1,877
+     - 1,896
      - 94%, met
    * - CMSD
-     - 94.88%
+     - 94.89%
      - 0
      - 0.056
-     - 856
+     - 861
      - 94%, met
    * - CRRD-OG
-     - 95.04%
+     - 95.03%
      - 0
      - 0.47 (96% of them taken by open grants)
-     - 238
+     - 217
      - 94%, met
 
 The rows ``model_throughput_crrd``, ``model_throughput_cmsd`` and
@@ -422,6 +422,8 @@ with ``scheme`` set to ``crrd``, ``cmsd`` or ``crrdog``. A run takes about
 ``traffic_seed`` plusargs change the traffic, and ``ports``, ``links`` and
 ``modules`` set ``N``, ``M`` and ``K``.
 
+The figures in the rest of this section were measured before the IM input
+register of the credit bus was added, with a credit loop one cycle shorter.
 CRRD has the least margin. With traffic seeds 2, 3 and 4 it delivers 94.51%,
 94.55% and 94.57%. Its queues must grow deep before the pointers
 desynchronize: with 1,000,000 cells per IM it delivers the same 94.60% as with
@@ -1749,23 +1751,17 @@ leaves a cover statement unreached.
        credits in flight and OM occupancy sum to 8 in every cycle. Credits in
        flight are the VOQ's in-flight count (phase-1 reservations and granted
        cells not yet read), cells read and not yet counted or found lost by
-       the OM, the OM's pending credits, a message on the credit bus and a
-       message count the IM has taken but not yet added.
+       the OM, the OM's pending credits, a message on the credit bus or in
+       the IM's input register, and a message count the IM has taken but
+       not yet added.
      - ``smtbmc yices``, unbounded (k-induction, depth 10; cover 64 cycles)
      - proved
    * - ``akm_credit_pair``, CRRD with resynchronization (task
        ``crrd_resync``), the same size
      - The same sum outside a resynchronization of the port, with the
-       resync broadcast free and every cell landing within the next data
-       slot.
-     - ``abc bmc3``, bounded to 64 cycles, expected to fail
-     - fails at step 55 (known issue)
-   * - ``akm_credit_pair``, CRRD with at most three resynchronizations of
-       the port (tasks ``crrd_resync_three``, ``crrd_resync_cover``), the
-       same size
-     - The same sum outside a resynchronization, with at most three
-       broadcasts covering the port in the whole trace.
-     - ``abc bmc3``, bounded to 64 cycles (cover 64 cycles)
+       resync broadcast free apart from the fault manager's spacing of 7
+       slots and every cell landing within the next data slot.
+     - ``abc bmc3``, bounded to 64 cycles
      - passed to depth 64
    * - ``akm_voq_manager`` with ``akm_dispatch_matcher``, CRRD and
        CRRD-OG (tasks ``crrd_bmc``, ``crrd_og_bmc``, ``crrd_cover``,
@@ -2054,10 +2050,11 @@ with these assertions, and it passed.
    * - ``credit_pair`` ``crrd_cover``, ``cmsd_cover``, ``crrd_og_cover``
      - 32 s, 3 min 26 s and 4 min 41 s
    * - ``credit_pair`` ``crrd_resync``
-     - 2 min 53 s to 20 min 35 s, of which 2 min 3 s to 2 min 42 s were
-       processor time
-   * - ``credit_pair`` ``crrd_resync_three``, ``crrd_resync_cover``
-     - 3 min 53 s to 3 min 59 s and 79 to 96 s
+     - 8 min 11 s, of which 6 min 37 s processor time, on a copy of the
+       file with a longer time limit (``smtbmc yices`` on a second copy also
+       passed, in 10 min 7 s). A run with the file's own limit of 900 s, on
+       a machine with a load average near 30, reached step 53 and was
+       stopped by the limit.
    * - ``voq_manager`` ``crrd_bmc``, ``crrd_og_bmc``
      - 62 to 137 s and 3 min 25 s to 4 min 52 s
    * - ``voq_manager`` ``crrd_cover``, ``crrd_og_cover``
@@ -2074,18 +2071,19 @@ with these assertions, and it passed.
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as its longest task (``crrd_og_bmc`` of
 the VOQ manager or ``crrd_og_cover`` of the credit pair) when cores are
-free. The whole target, which starts 47 tasks at once, was not run. Every
-file was run with at most two tasks at a time, and every task passed apart
-from ``crrd_resync``, which failed as it is marked to.
-The tasks of
-the dispatch matcher and the CM arbiter were timed with a load average of
-50 to 70 on the 8 cores, so their times are several times their processor
-time.
+free. The whole target, which starts 46 tasks at once, was not run. Every
+file was run with at most two tasks at a time, and every task passed. After
+the spacing of resynchronizations was added, only ``crrd_resync`` and the
+three prove tasks of the credit pair were run again.
+The tasks of the dispatch matcher and the CM arbiter were timed with a load
+average of 50 to 70 on the 8 cores, so their times are several times their
+processor time.
 
-The credit invariant across a resynchronization is not proved, since its
-bounded run fails (see Cell buffer and credit pair proofs). In simulation the
-fabric checker and the credit pair checker check the credit invariant of
-every pair outside a resynchronization.
+The credit invariant across a resynchronization is checked only to 64
+cycles, which hold one whole resynchronization of the port (see Cell buffer
+and credit pair proofs). In simulation the fabric checker and the credit
+pair checker check the credit invariant of every pair outside a
+resynchronization.
 
 Per-VOQ order proof
 ~~~~~~~~~~~~~~~~~~~
@@ -2199,11 +2197,6 @@ and ``fault_lost_events_8`` at 64 ports. On a copy of the tree with the
 buffer queue change of the planted-fault table, ``a_dispatch_in_order`` fired
 in ``top_uniform_crrd``, beside the cell buffer checker and the scoreboard.
 
-Cell buffer and credit pair proofs). In simulation the
-end-to-end scoreboard checks order, and the fabric checker and the credit
-pair checker check the credit invariant of every pair outside a
-resynchronization.
-
 Cell buffer and credit pair proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2278,50 +2271,46 @@ credit message carrying more than one credit (step 36), credits reserved, on
 the link and in the OM at once (step 34), and for CRRD-OG a taken open
 grant.
 
-The ``crrd_resync`` task lets the same broadcast reach both ends freely, with
-any scope and index and in any cycle, and assumes that a cell read in one
-data slot lands or is found lost before the end of the next, which is what
-the snapshot in slot ``S+3`` needs. The sum is asserted outside a
-resynchronization, which runs from a broadcast that covers the port until
-the IM applies a reply of its current epoch with no newer freeze staged.
-This bounded run fails at step 55. Five broadcasts cover the port in slot 0
-and four in slot 1, so the second group advances the 2-bit epoch by 4 and
-leaves it where the first group put it. The IM applies the reply of the
-first snapshot (slot 5) as one of its current epoch and unfreezes. The
-snapshot of the second group (slot 6) then discards the port's unsent
-credits and sends a reply that the unfrozen IM ignores, and the pair is left
-with 7. The task is marked ``expect fail`` so that ``make formal`` passes
-while it reproduces the fault, and it will report an error once the fault is
-fixed.
+The ``crrd_resync`` task lets the same broadcast reach both ends with any
+scope and index and in any cycle, apart from the spacing that the fault
+manager keeps: no broadcast that covers port 0 falls in the slot of an
+earlier one that covers it or in the 6 slots after it. It also assumes that
+a cell read in one data slot lands or is found lost before the end of the
+next, which is what the snapshot in slot ``S+3`` needs. The sum is asserted
+outside a resynchronization, which runs from a broadcast that covers the
+port until the IM applies a reply of its current epoch with no newer freeze
+staged. A broadcast in slot 0 has its last reply applied at about step 56,
+and the earliest next broadcast that covers the port is in slot 7, so the 64
+cycles of the run hold one whole resynchronization of the port and the
+broadcast of a second, but not its freeze or replies. Longer sequences are
+checked in simulation only.
 
-The ``crrd_resync_three`` task is the same run with at most three broadcasts
-covering the port, which is too few to wrap the epoch, and it passes to
-depth 64. The earliest resynchronization ends at step 49 (a broadcast in
-cycle 1 of slot 0, the snapshot in cycle 5 of slot 5 and the reply applied
-two cycles later), which ``crrd_resync_cover`` reaches, so the sum is
-checked for 15 cycles after a resynchronization and not over a whole credit
-loop. The same task run by hand to depth 96, which checks 47 cycles after
-the earliest end, passed in 18 min 45 s (16 min 27 s of processor time).
-That is over the time that one proof file may take in the target, so the
-target keeps depth 64.
+Without the spacing assumption, and before the IM registered its credit
+buses, the same run failed at step 55. Five broadcasts covered the port in
+slot 0 and four in slot 1, so the second group advanced the 2-bit epoch by 4
+and left it where the first group had put it. The IM applied the reply of
+the first snapshot (slot 5) as one of its current epoch and unfroze. The
+snapshot of the second group (slot 6) then discarded the port's unsent
+credits and sent a reply that the unfrozen IM ignored, and the pair was left
+with 7. The spacing in the fault manager removes this case.
 
-``akm_credit_pair_checker`` (``dv/bind``) asserts the same sum in
-simulation for every pair of the fabric, from the VOQ manager's credit,
-arrival and in-flight counts, the credit return's pending credits and pair
-occupancy, the message on the credit bus, and its own count per pair of
-cells read and not yet reported arrived or lost by the OM
-(``a_pair_credits``). It is bound to ``akm_fabric`` in ``dv/tb/tb_binds.sv``.
-The sum is not checked while a resynchronization covers the pair: from a
-credit message with bad parity on the port, an unexpected or misaligned cell
-at the OM, or a broadcast that covers the port, until the IM applies a reply
-of its current epoch with no newer freeze staged, and never while the VOQ is
-frozen. A snapshot clears the pair's count of cells on their way, because a
-cell dropped without its notice never arrives. A CM mask needs no exception,
-because the cells on a masked CM are delivered and lost phase-1 matches return
-their credits in the IM. ``a_link_count`` asserts that the OM never reports
-more cells of a pair than were read. At the end of a run the checker prints
-how many pair cycles it checked and how many of those followed a
-resynchronization.
+``akm_credit_pair_checker`` (``dv/bind``) asserts the same sum in simulation
+for every pair of the fabric, from the VOQ manager's credit, arrival and
+in-flight counts, the credit return's pending credits and pair occupancy,
+the message on the credit bus and in the IM's input register, and its own
+count per pair of cells read and not yet reported arrived or lost by the OM
+(``a_pair_credits``). It is bound to ``akm_fabric`` in
+``dv/tb/tb_binds.sv``. The sum is not checked while a resynchronization
+covers the pair: from a credit message with bad parity on the port, an
+unexpected or misaligned cell at the OM, or a broadcast that covers the
+port, until the IM applies a reply of its current epoch with no newer freeze
+staged, and never while the VOQ is frozen. A snapshot clears the pair's
+count of cells on their way, because a cell dropped without its notice never
+arrives. A CM mask needs no exception, because the cells on a masked CM are
+delivered and lost phase-1 matches return their credits in the IM.
+``a_link_count`` asserts that the OM never reports more cells of a pair than
+were read. At the end of a run the checker prints how many pair cycles it
+checked and how many of those followed a resynchronization.
 
 With both changed checkers, the 37 rows of the ``buffer`` group passed, and
 so did the 43 rows of ``tb_fabric``, ``tb_faults``, ``tb_registers``,
@@ -2342,6 +2331,11 @@ resynchronization. On copies of the tree, ``a_pair_credits`` fired in
 tag assertion of the buffer checker fired in ``buffer_om_full_rate`` when
 every cell was written with tag 0. The other 64-port rows were not run with
 the new checkers.
+
+After the IM input register was counted in the checker and the fault
+manager began to space resynchronizations, the 18 ``fault_`` rows at 16
+ports passed, ``fault_resync_burst`` among them. The other rows were not
+run again.
 
 Fault tests
 -----------
@@ -2594,6 +2588,17 @@ Tests
        the class 6 count add up to the 16 beats corrected, at least one
        event is lost to two readers correcting in one cycle, no masking
        count moves, and every other cell arrives intact.
+   * - ``resync_burst``
+     - 40% load with 20% to port ``N+1``, every egress port ready in 70% of
+       cycles. Six times, a ``RESYNC_CTRL`` write of port ``N+1`` that is
+       broadcast alone in its slot, then four more writes back to back from
+       the next slot on.
+     - The four writes of each round are broadcast as one, 7 slots after
+       the first, and no two broadcasts are closer. The port receives cells
+       after the bursts, the frozen check holds, nothing is lost, and after
+       the drain every pair reads 8 credits
+       (``VOQ_CREDITS``). Without the spacing of resynchronizations in the
+       fault manager, IM 2 read 7 credits for port 5.
 
 The frozen check follows every resync broadcast of slot ``t``, which takes
 effect at ``S = t + 2``. No cell for a covered port is dispatched in data

@@ -2160,6 +2160,79 @@ module tb_faults
     expect_value("EvLinkPoison entries at the links into OM 1", poisoned, WaitingCells);
     expect_value("EvEgressBadCell entries", logged(AKM_EV_EGRESS_BAD_CELL, port),
                  2 * (HeldCells - EgressReadAhead) + WaitingCells);
+
+  // A first resynchronization of a port, alone in its slot, and four more from the next slot
+  // on, all before the first one's replies arrive. Afterwards every pair must hold its credits.
+  task automatic test_resync_burst();
+    localparam int Rounds = 6;
+    localparam int BurstWrites = 4;
+    localparam int PairCredits = 8;
+    localparam int ResyncWindow = 7;
+    int port;
+    int broadcasts;
+    int held;
+    int count_before;
+    int short_pairs;
+    logic [31:0] value;
+    require_full_log = 0;
+    scoreboard.allow_limit_drops = 1;
+    set_sinks(ReadyRandom, 70);
+    port = N + 1;
+    hot_port = port;
+    hot_percent = 20;
+    traffic_load = 400;
+    traffic_on = 1;
+    wait_slots(40);
+
+    for (int round = 0; round < Rounds; round++) begin
+      int seen;
+      int first_slot;
+      seen = resyncs.size();
+      reg_write(AKM_RESYNC_CTRL, 32'(port));
+      while (resyncs.size() == seen) wait_cycles(1);
+      first_slot = int'(slot_number);
+      while (int'(slot_number) == first_slot) wait_cycles(1);
+      repeat (BurstWrites) reg_write(AKM_RESYNC_CTRL, 32'(port));
+      wait_slots(40);
+      collect_log();
+    end
+
+    // the four writes of a round wait for the first broadcast's window of 7 slots
+    broadcasts = resyncs.size();
+    expect_at_least("resync broadcasts of the port", broadcasts, 2 * Rounds);
+    held = 0;
+    for (int e = 1; e < broadcasts; e++) begin
+      if (resyncs[e].slot - resyncs[e-1].slot < ResyncWindow) begin
+        tb_fail($sformatf("resyncs of port %0d in slots %0d and %0d", port, resyncs[e-1].slot,
+                          resyncs[e].slot));
+      end
+      if (resyncs[e].slot - resyncs[e-1].slot == ResyncWindow) held++;
+    end
+    expect_value("resyncs broadcast as the window ends", held, Rounds);
+
+    // the port still delivers, and every cell arrives
+    count_before = delivered_to(port);
+    wait_slots(40);
+    expect_at_least("cells to the port after the bursts", delivered_to(port) - count_before, 1);
+    hot_port = -1;
+    finish(200000);
+    check_frozen();
+
+    // with the OMs empty every pair holds all of its credits
+    short_pairs = 0;
+    for (int im = 0; im < K; im++) begin
+      for (int egress = 0; egress < P; egress++) begin
+        ind_read((AKM_SPACE_VOQ << AKM_IND_SPACE_SHIFT) | (im << AKM_IND_MODULE_SHIFT)
+                     | (AKM_VOQ_CREDITS << AKM_IND_KIND_SHIFT) | ((egress % N) * K + egress / N),
+                 value);
+        if (int'(value) != PairCredits) begin
+          short_pairs++;
+          tb_fail($sformatf("IM %0d holds %0d credits for port %0d after the drain, expected %0d",
+                            im, value, egress, PairCredits));
+        end
+      end
+    end
+    expect_value("pairs without their credits after the drain", short_pairs, 0);
   endtask
 
   task automatic check_crc_vectors();
@@ -2208,6 +2281,7 @@ module tb_faults
       "sram_sbe":        test_sram_sbe();
       "resync_lost_event": test_resync_lost_event();
       "secded":          test_secded();
+      "resync_burst":    test_resync_burst();
       default:           tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
