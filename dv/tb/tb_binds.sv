@@ -15,7 +15,6 @@ bind akm_fabric akm_fabric_checker #(
     .K(K)
 ) u_fabric_checker (.*);
 
-<<<<<<< HEAD
 bind akm_input_module akm_voq_order_checker #(
     .Modules(Modules),
     .Ports  (Ports),
@@ -24,7 +23,8 @@ bind akm_input_module akm_voq_order_checker #(
     .clk         (clk),
     .rst         (rst),
     .s_axis_tdata(s_axis_tdata)
-=======
+);
+
 bind akm_fabric akm_credit_pair_checker #(
     .N(N),
     .M(M),
@@ -32,5 +32,4 @@ bind akm_fabric akm_credit_pair_checker #(
 ) u_credit_pair_checker (
     .clk(clk),
     .rst(fault_rst)
->>>>>>> fbuf
 );
