@@ -16,7 +16,6 @@ module akm_axis_source_bfm
   akm_source_control control = new();
   longint            beat_cycle;
 
-  // present one beat and wait for its handshake
   // present one beat and wait for its handshake, sampled between clock edges
   task automatic drive_beat(input beat_t data, input logic last, output bit done);
     bit taken;
@@ -55,8 +54,6 @@ module akm_axis_source_bfm
         control.completed.push_back(item);
       end
     end
-    tvalid <= 1'b0;
-    tlast  <= 1'b0;
   endtask
 
   // drop the cell in progress and everything queued
@@ -73,8 +70,13 @@ module akm_axis_source_bfm
     tvalid = 1'b0;
     tlast  = 1'b0;
     tdata  = '0;
+    // The bus is idled here and not at the end of send_cell. Verilator 5.052 can apply a
+    // nonblocking assignment of a calling task after that of the task it called in the same
+    // time step, which took tvalid away from the first beat of a back-to-back cell.
     forever begin
       if (control.pending.size() == 0 || control.abort_request) begin
+        tvalid <= 1'b0;
+        tlast  <= 1'b0;
         @(posedge clk);
       end else begin
         control.busy = 1;
