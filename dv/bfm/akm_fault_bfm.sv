@@ -1,5 +1,6 @@
 module akm_fault_bfm
   import akm_pkg::*;
+  import akm_fault_pkg::*;
 #(
     parameter int N = 8,
     parameter int M = 8,
@@ -15,24 +16,6 @@ module akm_fault_bfm
     input logic clk,
     input logic rst_n
 );
-
-  typedef enum int {
-    FaultRequest,
-    FaultGrant,
-    FaultAccept,
-    FaultNotice,
-    FaultCredit,
-    FaultLinkCrc,
-    FaultLinkSource,
-    FaultLinkIdle,
-    FaultLinkCopy
-  } fault_kind_e;
-
-  typedef enum int {
-    CreditAny,
-    CreditReplyParity,
-    CreditReplyEpoch
-  } credit_mode_e;
 
   typedef struct {
     fault_kind_e kind;

@@ -23,6 +23,7 @@ dv/tb/akm_scoreboard.sv
 dv/bfm/akm_axis_source_bfm.sv
 dv/bfm/akm_axis_sink_bfm.sv
 dv/bfm/akm_apb_bfm.sv
+dv/bfm/akm_fault_pkg.sv
 dv/bfm/akm_fault_bfm.sv
 dv/tb/akm_fabric_harness.sv
 dv/tb/tb_binds.sv

@@ -3,6 +3,7 @@ module tb_faults
   import akm_cell_pkg::*;
   import akm_scoreboard_pkg::*;
   import akm_regs_pkg::*;
+  import akm_fault_pkg::*;
 #(
     parameter int N = 4,
     parameter int M = 4,
@@ -221,9 +222,9 @@ module tb_faults
 
   function automatic void mark_lost();
     foreach (fabric.dut.u_fault_bfm.records[e]) begin
-      if (fabric.dut.u_fault_bfm.records[e].kind inside {fabric.dut.u_fault_bfm.FaultLinkCrc,
-                                                  fabric.dut.u_fault_bfm.FaultLinkSource,
-                                                  fabric.dut.u_fault_bfm.FaultLinkIdle}) begin
+      if (fabric.dut.u_fault_bfm.records[e].kind inside {FaultLinkCrc,
+                                                  FaultLinkSource,
+                                                  FaultLinkIdle}) begin
         if (!lost_tags.exists(fabric.dut.u_fault_bfm.records[e].tag)) begin
           lost_tags[fabric.dut.u_fault_bfm.records[e].tag] = 1;
           forget(fabric.dut.u_fault_bfm.records[e].tag);
@@ -477,12 +478,12 @@ module tb_faults
       lost_logged += logged_lost_cells(central * 8 + j);
     end
     expect_value($sformatf("cells with a link crc fault on CM %0d logged as EvLinkCrc", central),
-                 crc_logged, injected_on(fabric.dut.u_fault_bfm.FaultLinkCrc, central));
+                 crc_logged, injected_on(FaultLinkCrc, central));
     expect_value($sformatf("cells with a sideband fault on CM %0d logged as EvLinkSideband",
                            central), side_logged,
-                 injected_on(fabric.dut.u_fault_bfm.FaultLinkSource, central));
+                 injected_on(FaultLinkSource, central));
     expect_value($sformatf("cells of a held output of CM %0d logged as EvLinkLost", central),
-                 lost_logged, injected_on(fabric.dut.u_fault_bfm.FaultLinkIdle, central));
+                 lost_logged, injected_on(FaultLinkIdle, central));
   endtask
 
   task automatic finish(int timeout_cycles);
@@ -498,8 +499,8 @@ module tb_faults
                    AKM_EGRESS_BAD_DISCARDED, value);
       bad_discarded += int'(value);
     end
-    corrupted = fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkCrc) +
-        fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkSource);
+    corrupted = fabric.dut.u_fault_bfm.count(FaultLinkCrc) +
+        fabric.dut.u_fault_bfm.count(FaultLinkSource);
     expect_value("bad cells discarded or sent with tuser", bad_discarded + bad_arrivals, corrupted);
   endtask
 
@@ -584,7 +585,7 @@ module tb_faults
     send(1, N + 1);
     wait_slots(40);
     expect_value("grant faults injected", fabric.dut.u_fault_bfm.count(
-                 fabric.dut.u_fault_bfm.FaultGrant), 1);
+                 FaultGrant), 1);
     expect_value("cells delivered", int'(scoreboard.delivered), 1);
     finish(4000);
     fault_counter(AKM_FAULT_GRANT_PARITY, grant_errors);
@@ -719,7 +720,7 @@ module tb_faults
       int source;
       int stamp;
       bit found;
-      if (fabric.dut.u_fault_bfm.records[e].kind != fabric.dut.u_fault_bfm.FaultLinkIdle) continue;
+      if (fabric.dut.u_fault_bfm.records[e].kind != FaultLinkIdle) continue;
       link = fabric.dut.u_fault_bfm.records[e].target;
       if (link / K != central) continue;
       lost++;
@@ -908,7 +909,7 @@ module tb_faults
       int unmasked;
       int injected;
       masks_before = mask_slots.size();
-      injected = injected_on(fabric.dut.u_fault_bfm.FaultLinkCrc, central);
+      injected = injected_on(FaultLinkCrc, central);
       if (mode == "software") begin
         // a count below the threshold, so that the unmask has something to clear
         fabric.dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (central * K), threshold - 2);
@@ -1081,12 +1082,12 @@ module tb_faults
     expect_at_least("cells to the port after the resync", delivered_to(port) - count_before, 1);
     restarts = resyncs.size();
     fabric.dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1,
-                                           fabric.dut.u_fault_bfm.CreditReplyEpoch);
+                                           CreditReplyEpoch);
     reg_write(AKM_RESYNC_CTRL, 32'(port));
     wait_slots(60);
     collect_log();
     expect_value("replies corrupted to another epoch",
-                 fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultCredit), 2);
+                 fabric.dut.u_fault_bfm.count(FaultCredit), 2);
     expect_at_least("EvResyncTimeout entries", logged(AKM_EV_RESYNC_TIMEOUT), 1);
     expect_at_least("resyncs after the timeout restart", resyncs.size() - restarts, 2);
     count_before = delivered_to(port);
@@ -1095,7 +1096,7 @@ module tb_faults
                     ) - count_before, 1);
     restarts = resyncs.size();
     fabric.dut.u_fault_bfm.corrupt_credits(P'(1) << port, 1,
-                                           fabric.dut.u_fault_bfm.CreditReplyParity);
+                                           CreditReplyParity);
     reg_write(AKM_RESYNC_CTRL, 32'(port));
     wait_slots(60);
     fault_counter(AKM_FAULT_CREDIT_PARITY, counted);
@@ -1234,7 +1235,7 @@ module tb_faults
     reg_read(AKM_CM_MASK_AUTO, value);
     expect_value("CM_MASK_AUTO after the held output", int'(value), 1 << central);
     expect_at_least("cells lost on the held output",
-                    fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkIdle), 3);
+                    fabric.dut.u_fault_bfm.count(FaultLinkIdle), 3);
     hot_port = -1;
     wait_slots(40);
     finish(60000);
@@ -1304,7 +1305,7 @@ module tb_faults
       send(c % P, source_om * N + c % N);
       wait_slots(6);
     end
-    expect_value("cells copied", fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkCopy),
+    expect_value("cells copied", fabric.dut.u_fault_bfm.count(FaultLinkCopy),
                  1);
     wait_slots(30);
     om_resync = 0;
@@ -1362,7 +1363,7 @@ module tb_faults
     int total;
     total = 0;
     foreach (fabric.dut.u_fault_bfm.records[e]) begin
-      if (fabric.dut.u_fault_bfm.records[e].kind != fabric.dut.u_fault_bfm.FaultGrant) continue;
+      if (fabric.dut.u_fault_bfm.records[e].kind != FaultGrant) continue;
       if (fabric.dut.u_fault_bfm.records[e].slot < first_slot ||
           fabric.dut.u_fault_bfm.records[e].slot > last_slot)
         continue;
@@ -1409,7 +1410,7 @@ module tb_faults
     count = 0;
     charge_cycle = -1;
     foreach (fabric.dut.u_fault_bfm.records[e]) begin
-      if (fabric.dut.u_fault_bfm.records[e].kind != fabric.dut.u_fault_bfm.FaultLinkIdle) continue;
+      if (fabric.dut.u_fault_bfm.records[e].kind != FaultLinkIdle) continue;
       if (fabric.dut.u_fault_bfm.records[e].target / K != central) continue;
       if (lost_in_slot.exists(fabric.dut.u_fault_bfm.records[e].data_slot)) begin
         lost_in_slot[fabric.dut.u_fault_bfm.records[e].data_slot]++;
@@ -1715,7 +1716,7 @@ module tb_faults
     while (fabric.dut.u_fault_bfm.crc_budget != 0) wait_slots(1);
     traffic_on = 0;
     finish(40000);
-    link_faults = fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultLinkCrc);
+    link_faults = fabric.dut.u_fault_bfm.count(FaultLinkCrc);
     // each bad cell gives EvLinkCrc at the OM link and EvEgressBadCell at the port
     events = 2 * link_faults;
     lost_before = merge_lost;
