@@ -15,11 +15,11 @@ module tb_admission
   localparam int Limit = 3;
   localparam int Excess = 2;
 
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cycle;
-  logic internal_reset;
-  logic irq;
+  logic   internal_reset;
+  logic   irq;
 
   akm_fabric_harness #(
       .N(N),

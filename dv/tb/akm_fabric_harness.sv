@@ -15,11 +15,11 @@ module akm_fabric_harness
     parameter string DefaultTest = "",
     parameter longint WatchdogCycles = 1_000_000
 ) (
-    input  logic         rst_n,
-    output logic         clk,
-    output longint       cycle,
-    output logic         internal_reset,
-    output logic         irq
+    input  logic   rst_n,
+    output logic   clk,
+    output longint cycle,
+    output logic   internal_reset,
+    output logic   irq
 );
 
   localparam int P = N * K;

@@ -17,11 +17,11 @@ module tb_examples
   localparam int DeliveryTimeout = 4000;
   localparam int SlaveStride = 8;
 
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cycle;
-  logic internal_reset;
-  logic irq;
+  logic   internal_reset;
+  logic   irq;
 
   akm_fabric_harness #(
       .N(N),

@@ -17,11 +17,11 @@ module tb_registers
   localparam int PairCredits = 8;
   localparam int IrqBits = 4;
 
-  logic          clk;
-  logic          rst_n;
-  longint        cycle;
-  logic          internal_reset;
-  logic          irq;
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  logic   internal_reset;
+  logic   irq;
 
   akm_fabric_harness #(
       .N(N),
