@@ -449,10 +449,11 @@ port has a source and a sink model, the register port has an APB model, and
 the checking is done by the scoreboard, the schedule checker of the
 transaction model and the bound checkers. The harness also holds the internal
 signals that the scoreboard and the schedule checker observe, and feeds the
-sent and admitted cells to the scoreboard. Its reset input falls at time zero
-before the first clock edge, so that a fabric started from random state sees
-the edge that asserts its reset. A test is chosen with ``+test=NAME`` and run
-from the repository root::
+sent and admitted cells to the scoreboard. The fabric reset falls at time 1,
+while the clock is still unknown, and the clock starts at time 2, so that a
+fabric started from random state sees the edge that asserts its reset before
+any clock edge. A fall at time 0 is not seen as an edge by every simulator. A
+test is chosen with ``+test=NAME`` and run from the repository root::
 
    tools/simulate --filelist dv/tb/tb_fabric.f --top tb_fabric --param N=4 --param M=4 --param K=4 --param Scheme=0 --plusarg test=uniform --seed 1
 
@@ -466,11 +467,18 @@ A test ends with one line, ``TEST PASSED: NAME ...`` or ``TEST FAILED: NAME
 APB model, the schedule checker and the fabric checker. Each failing check also
 calls ``$error``, so the simulator exits with status 1, which also covers the
 unit checkers. A cycle watchdog (``+max_cycles``, 2,000,000 cycles by default)
-ends a hung test with ``TEST FAILED``.
+ends a hung test with ``TEST FAILED``. The harness prints the verdict line and
+runs the watchdog for every testbench that places it, each with its own default
+test and cycle limit.
 
 The models and the scoreboard sample the fabric at the falling clock edge and
-drive it after the rising edge. The values seen are those of the cycle that
-ends at the next rising edge, in any simulator.
+drive it after the rising edge, with nonblocking assignments. The values seen
+are those of the cycle that ends at the next rising edge, in any simulator.
+The testbenches drive ``rst_n`` the same way.
+
+The schedule checker follows the ``CTRL`` value in force, which the harness
+keeps from the APB writes it sees on the bus. A write that completes on the
+last edge of a slot takes effect at that boundary, as it does in the fabric.
 
 Bus-functional models
 ~~~~~~~~~~~~~~~~~~~~~
@@ -511,16 +519,18 @@ compared with 16 reference cells whose CRC was computed by Python's
 header parity fault flips one header bit outside byte 0 and recomputes the
 CRC, so each faulty cell fails exactly one ingress check.
 
-In ``tb_fabric`` and the register testbench, register addresses, fields and
+In every testbench that places the harness, register addresses, fields and
 indirect addresses come from the register header ``sw/akm_regs.h`` itself.
 ``dv/tb/akm_regs_dpi.c`` includes the header and is compiled with the
 testbench. It exports the numeric definitions by name and the header's
 indirect address builders as DPI-C functions, and ``akm_regs_pkg``
 (``dv/tb/akm_regs_pkg.sv``) holds them in variables of the same names. A name
 that the header lacks stops the run, and a header that disagrees with the RTL
-fails the register checks. The worked-example and fault testbenches still
-include ``dv/tb/akm_regs.svh``, which ``dv/tests/gen_regs_svh.py`` writes from
-the same header.
+fails the register checks. The C file finds the header by a path relative to
+its own folder and declares its functions with C linkage, so it builds both as
+C and as C++. Only the gate-level testbench still includes
+``dv/tb/akm_regs.svh``, which ``dv/tests/gen_regs_svh.py`` writes from the same
+header.
 
 Scoreboard
 ~~~~~~~~~~
@@ -791,11 +801,9 @@ Known issues
        target of 94%. The transaction model predicts the same saturation (see
        Model-only throughput).
    * - Verilator
-     - The testbench builds in Verilator 5.052 at ``N = M = K = 4`` in about
-       12 minutes. Its runs fail the link checks of the fabric checker from
-       the first cells and the scoreboard on the first admissions of the
-       ``reset`` test, where the simulator passes. No coverage has been
-       measured.
+     - The rows listed under Testbenches in Verilator are the only ones run
+       there. The other rows of this testbench have not been run in
+       Verilator, and no coverage of the top level has been measured.
 
 Register and reset testbench
 ----------------------------
@@ -1259,6 +1267,105 @@ The options of the test table map to Verilator as follows.
      - ``+verilator+rand+reset+2`` with the seed, on a model built with
        ``--x-assign unique --x-initial unique``, so every register of the
        model starts random, not only those of ``M``
+
+Testbenches in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level, register, worked-example, fault, model and mutant testbenches
+are written to give the same result in Verilator 5.052 as in the simulator.
+Six differences were found and removed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - difference
+     - cause
+     - fix
+   * - The testbenches that use the register header did not build.
+     - Verilator compiles ``dv/tb/akm_regs_dpi.c`` as C++ and passes it no
+       include folder of the file list, so the header was not found and the
+       functions got C++ names.
+     - The file includes the header by a path relative to its own folder
+       and declares its functions with C linkage.
+   * - The fault testbench stopped Verilator with an internal error.
+     - ``tb_faults`` named the fault kinds of the fault model through a
+       hierarchical path to the enumeration inside the model.
+     - The two enumerations are in ``akm_fault_pkg``
+       (``dv/bfm/akm_fault_pkg.sv``), which both import.
+   * - Bound checkers failed on the first clock edge.
+     - The fabric reset fell at time 0 through ``#0``, which Verilator does
+       not take as an edge, so a fabric started from random state met its
+       first clock edge with its reset registers at random values.
+     - The reset falls at time 1 and the clock starts at time 2.
+   * - The reset release reached the fabric one cycle apart in the two
+       simulators.
+     - ``rst_n`` was released by a blocking assignment right after a clock
+       edge, a race with the fabric's flops.
+     - ``rst_n`` is driven with nonblocking assignments.
+   * - The schedule model could take a ``CTRL`` write one slot early or
+       late.
+     - The copy of ``CTRL`` in force took the testbench's variable at the
+       last edge of a slot, which was written by a blocking assignment at
+       that same edge.
+     - The harness takes ``CTRL`` writes from the APB bus, with the bypass
+       of a write that completes on the last edge of a slot.
+   * - The second of two back-to-back cells on a port was dropped, and the
+       scoreboard reported admissions for the wrong VOQ.
+     - At the end of a cell the source model deasserted ``tvalid`` in
+       ``send_cell`` and the next cell asserted it in the called
+       ``drive_beat``, both with nonblocking assignments in one time step.
+       Verilator applied the deassertion last, so the first beat of the
+       next cell was not presented while the model counted it as taken. The
+       fabric then saw a seven-beat cell and dropped it as a framing error.
+     - The main loop of the model idles the bus when no cell waits, so no
+       signal gets two nonblocking assignments in one time step.
+
+Verilator stops at the first ``$error`` unless ``+verilator+error+limit+N``
+raises the limit, and every ``%Error`` line fails a row. The random stream
+of ``$urandom`` differs between the two simulators for the same seed, so
+random traffic and its figures differ while the verdict is expected to
+agree.
+
+The rows below were built with the options of ``make coverage`` and run in
+Verilator, and run again in the simulator after the fixes. Every other row of
+the four top-level testbenches and of ``tb_admission`` has not been run in
+Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - Verilator
+     - simulator
+   * - ``model_examples``, ``model_faults``
+     - pass
+     - pass
+   * - ``model_throughput_crrd``, ``_cmsd``, ``_crrd_og``
+     - pass (94.55%, 94.90% and 94.99% delivered)
+     - not run again
+   * - ``mutant_grant_check_crrd``, ``_crrd_og``, ``mutant_double_claim``,
+       ``mutant_wrong_source``, ``mutant_event_merge_4``, ``_3``
+     - pass
+     - pass
+   * - ``top_reset`` (before the source model fix)
+     - fail, 2,310 admissions for the wrong VOQ
+     - pass
+   * - every row of ``tb_faults``
+     - does not build (see below)
+     - pass at ``N = M = K = 4``, and ``fault_lost_events_8`` and
+       ``fault_cm_failure_log`` at ``N = M = K = 8``
+
+``tb_faults`` does not build in Verilator 5.052. The fault model forces a
+CM output link with the value of another CM output link to copy cells
+(``copy_cells``), and Verilator refuses a force whose value is read through
+the same interface array (``Cannot detect changes on expression of complex
+type 'VlForceVec'``). No fix has been made.
+
+In the simulator, after the fixes, every row of the four top-level
+testbenches at ``N = M = K = 3`` and 4 passed, as did every row of the
+mutant and model testbenches except the three model throughput rows, and ``top_single_8``, ``top_latency_crrd``, ``top_stall_8``, ``top_fill``,
+``fault_lost_events_8`` and ``fault_cm_failure_log``. The other rows at
+``N = M = K = 8`` were not run again.
 
 Exclusions would go in ``dv/coverage/exclusions.txt``, one
 ``FILE:FIRST[-LAST] | reason`` per line. There are none.
