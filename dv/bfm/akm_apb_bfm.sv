@@ -33,12 +33,17 @@ module akm_apb_bfm (
     pprot   = '0;
   end
 
+  int transfers_started = 0;
+
   // one transfer, started right after a clock edge
   task automatic transfer(input logic write, input logic [15:0] address,
                           input logic [31:0] write_data, output logic [31:0] read_data,
                           output logic error);
     int   waits;
+    int   serial;
     logic ready;
+    transfers_started++;
+    serial = transfers_started;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -65,9 +70,20 @@ module akm_apb_bfm (
     end
     last_wait_states = waits;
     accesses++;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
+
+    // The bus goes idle only when no next transfer starts in the same time step. Verilator
+    // 5.052 can apply the two nonblocking assignments to psel of back-to-back transfers out of
+    // order, which left psel low under the next transfer.
+    fork
+      begin
+        #0;
+        if (transfers_started == serial) begin
+          psel    <= 1'b0;
+          penable <= 1'b0;
+          pwrite  <= 1'b0;
+        end
+      end
+    join_none
   endtask
 
   task automatic write(input logic [15:0] address, input logic [31:0] data,
