@@ -1273,7 +1273,8 @@ Testbenches in Verilator
 
 The top-level, register, worked-example, fault, model and mutant testbenches
 are written to give the same result in Verilator 5.052 as in the simulator.
-Six differences were found and removed.
+Seven differences were found and removed. One more keeps ``tb_faults`` from
+building, as described below the results.
 
 .. list-table::
    :header-rows: 1
@@ -1319,6 +1320,13 @@ Six differences were found and removed.
        fabric then saw a seven-beat cell and dropped it as a framing error.
      - The main loop of the model idles the bus when no cell waits, so no
        signal gets two nonblocking assignments in one time step.
+   * - An APB transfer that follows a read with wait states got no
+       ``pready`` for 2,000 cycles.
+     - The same kind of race in the APB model. The end of one transfer set
+       ``psel`` low and the start of the next set it high in the same time
+       step, and Verilator applied the first last.
+     - The end of a transfer sets the bus idle after a zero delay, and only
+       when no next transfer has started in that time step.
 
 Verilator stops at the first ``$error`` unless ``+verilator+error+limit+N``
 raises the limit, and every ``%Error`` line fails a row. The random stream
@@ -1347,13 +1355,29 @@ Verilator.
        ``mutant_wrong_source``, ``mutant_event_merge_4``, ``_3``
      - pass
      - pass
-   * - ``top_reset`` (before the source model fix)
+   * - ``top_reset`` before the source model fix
      - fail, 2,310 admissions for the wrong VOQ
+     - pass
+   * - ``top_single_4`` after the source model fix, before the APB model
+       fix
+     - fail, the same missing ``pready`` while the counters are read after
+       every cell was delivered
+     - pass
+   * - ``top_reset`` after the source model fix, before the APB model fix
+     - fail, no ``pready`` for an ``IND_ADDR`` write while the counters are
+       read at the end. The traffic before and after the reset passed every
+       scoreboard and checker, with the reset figures of the simulator (APB
+       read 6 and first ingress beat 5 cycles after ``rst_n`` rose).
      - pass
    * - every row of ``tb_faults``
      - does not build (see below)
      - pass at ``N = M = K = 4``, and ``fault_lost_events_8`` and
        ``fault_cm_failure_log`` at ``N = M = K = 8``
+
+The APB model fix was checked in Verilator on a small testbench of the APB
+model alone, where back-to-back indirect reads now give the bus of the
+simulator. The top-level testbenches have not been built in Verilator again
+since that fix.
 
 ``tb_faults`` does not build in Verilator 5.052. The fault model forces a
 CM output link with the value of another CM output link to copy cells
