@@ -1371,8 +1371,9 @@ Verilator.
      - pass
    * - every row of ``tb_faults``
      - does not build (see below)
-     - pass at ``N = M = K = 4``, and ``fault_lost_events_8`` and
-       ``fault_cm_failure_log`` at ``N = M = K = 8``
+     - pass at ``N = M = K = 4``, and ``fault_lost_events_8``,
+       ``fault_cm_failure_log`` and ``fault_mask_count_pending`` at
+       ``N = M = K = 8``
 
 The APB model fix was checked in Verilator on a small testbench of the APB
 model alone, where back-to-back indirect reads now give the bus of the
@@ -1385,11 +1386,17 @@ CM output link with the value of another CM output link to copy cells
 the same interface array (``Cannot detect changes on expression of complex
 type 'VlForceVec'``). No fix has been made.
 
-In the simulator, after the fixes, every row of the four top-level
-testbenches at ``N = M = K = 3`` and 4 passed, as did every row of the
-mutant and model testbenches except the three model throughput rows, and ``top_single_8``, ``top_latency_crrd``, ``top_stall_8``, ``top_fill``,
-``fault_lost_events_8`` and ``fault_cm_failure_log``. The other rows at
-``N = M = K = 8`` were not run again.
+In the simulator, every row of the four top-level testbenches at
+``N = M = K = 3`` and 4 passed after the source model fix, as did every row
+of the mutant and model testbenches except the three model throughput rows,
+and the rows ``top_single_8``, ``top_latency_crrd``, ``top_latency_cmsd``,
+``top_latency_crrd_og``, ``top_stall_8``, ``top_fill``,
+``fault_lost_events_8``, ``fault_cm_failure_log`` and
+``fault_mask_count_pending``. After the APB model fix, ``top_registers_crrd``,
+``top_reset_crrd``, ``top_reset_irq``, ``top_errors_4``,
+``ex_pointer_access_crrd`` and ``mutant_quiet_reset`` were run again and
+passed. The throughput rows and the mask target rows at ``N = M = K = 8``
+were not run again.
 
 Exclusions would go in ``dv/coverage/exclusions.txt``, one
 ``FILE:FIRST[-LAST] | reason`` per line. There are none.
