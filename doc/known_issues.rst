@@ -78,9 +78,9 @@ Not built or not run
 * ``make coverage`` has not completed a full run. The top-level
   testbenches no longer differ between Verilator and the simulator in the
   rows run so far (see Testbenches in Verilator in the verification manual),
-  but most top-level rows have not been run in Verilator, so they give no
-  coverage yet, and the test plan's cover points are not written as
-  covergroups. A partial run of 24 cell buffer rows gave 95.4% of lines and
+  but most top-level rows have not been run in Verilator, ``tb_faults`` does
+  not build there, so they give no coverage yet, and the test plan's cover
+  points are not written as covergroups. A partial run of 24 cell buffer rows gave 95.4% of lines and
   branches of the buffer's files. Coverage is not part of ``make ci``.
 * The proofs are bounded for the cell buffer (input-module mode to 32
   cycles, output-module mode to 26) and for the check that the VOQ manager

@@ -1369,16 +1369,25 @@ Verilator.
        scoreboard and checker, with the reset figures of the simulator (APB
        read 6 and first ingress beat 5 cycles after ``rst_n`` rose).
      - pass
+   * - ``top_uniform_crrd``, ``top_errors_4`` after both fixes
+     - pass
+     - pass
+   * - ``top_single_4``, ``top_reset`` after both fixes
+     - pass (zero-load latency 46 cycles, APB read 6 and first ingress beat
+       5 cycles after ``rst_n`` rose, 144 counters compared without a
+       mismatch in each)
+     - pass, with the same figures
    * - every row of ``tb_faults``
      - does not build (see below)
      - pass at ``N = M = K = 4``, and ``fault_lost_events_8``,
        ``fault_cm_failure_log`` and ``fault_mask_count_pending`` at
        ``N = M = K = 8``
 
-The APB model fix was checked in Verilator on a small testbench of the APB
-model alone, where back-to-back indirect reads now give the bus of the
-simulator. The top-level testbenches have not been built in Verilator again
-since that fix.
+The APB model fix was also checked in Verilator on a small testbench of the
+APB model alone, where back-to-back indirect reads now give the bus of the
+simulator. ``tb_fabric`` at ``N = M = K = 4`` with ``Scheme = 0`` took about
+33 minutes to build under the load of other jobs and 9 minutes with less
+load.
 
 ``tb_faults`` does not build in Verilator 5.052. The fault model forces a
 CM output link with the value of another CM output link to copy cells
