@@ -76,14 +76,16 @@ Not built or not run
 --------------------
 
 * ``make coverage`` has not completed a full run and is not part of
-  ``make ci``. The fault testbench does not build in Verilator 5.052 (an
-  internal error of Verilator), so its 26 ``ci`` rows give no coverage, and
-  the other top-level testbenches have not been seen to pass in Verilator
-  through the coverage run. The cover groups of phase 2, masking,
-  resynchronization and egress stalls sit in the top level and have no
-  figures yet. The 67 unit rows of the cell buffer and the dispatch matcher
-  gave 100% of lines and 99.0% of branches of their files, and the 51 bins
-  of the matcher and buffer cover groups were all hit.
+  ``make ci``. The top-level testbenches no longer differ between Verilator
+  and the simulator in the rows run so far (see Testbenches in Verilator in
+  the verification manual), but most top-level rows have not been run in
+  Verilator, and ``tb_faults`` does not build there (Verilator cannot watch
+  the forced copy of one CM output link onto another in the fault model), so
+  its 26 ``ci`` rows give no coverage. The cover groups of phase 2,
+  masking, resynchronization and egress stalls sit in the top level and
+  have no figures yet. The 67 unit rows of the cell buffer and the dispatch
+  matcher gave 100% of lines and 99.0% of branches of their files, and the
+  51 bins of the matcher and buffer cover groups were all hit.
 * The regression holds six 64-port builds (``tb_fabric`` and ``tb_faults``
   at ``N = M = K = 8``, 18 rows). None has been built or run in Verilator,
   and a 16-port top-level build had not finished its C++ compilation after
