@@ -1485,9 +1485,6 @@ and the rows ``top_single_8``, ``top_latency_crrd``, ``top_latency_cmsd``,
 passed. The throughput rows and the mask target rows at ``N = M = K = 8``
 were not run again.
 
-Exclusions would go in ``dv/coverage/exclusions.txt``, one
-``FILE:FIRST[-LAST] | reason`` per line. There are none.
-
 Exclusions
 ~~~~~~~~~~
 
