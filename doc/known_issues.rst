@@ -49,14 +49,15 @@ Missed targets
      - IM(0), CM(0) and OM(0) each routed with no unrouted net, no router
        DRC violation, positive setup and hold slack at WC and BC, and
        equivalence proved. The top level with the units as macros reached
-       -1,289 ps of setup slack after placement and timing repair.
+       -1,289 ps of setup slack after placement and timing repair, before
+       the credit register stage.
      - ``make pnr``, one attempt
-     - The worst top-level paths are the credit messages from every OM to
-       every IM (about -1.1 ns), which cross the die wherever the units are
-       placed, and the ingress ports of an IM placed far from the pins. A
-       register stage on the credit bus is the known fix and has not been
-       made. The top's clock tree step ran out of memory, so its routing,
-       hold timing, equivalence and report checks never ran. See the layout
+     - The worst top-level paths were the credit messages from every OM to
+       every IM (about -1.1 ns) and the ingress ports of an IM placed far
+       from the pins. The credit bus now has a register at the IM input,
+       and the units and port pins of the top now have fixed places, but
+       the top level has not been laid out again, so its routing, hold
+       timing, equivalence and report checks have never run. See the layout
        document.
 
 Failing tests
@@ -109,12 +110,15 @@ Weaknesses
   its mask takes effect. A larger burst loses events before the log (at 64
   ports, a burst of bad-CRC discards on every ingress port lost 321 of 384
   events). Each lost event is counted, but it has no log entry.
-* The equivalence check of the routed input and central modules lets the
-  netlist take any value where the RTL reads past the end of an array (in
-  the CM crossbar and in the admission check of the ingress port, where
-  the read of ``admit.blocked`` can pass the end of its range, at
-  ``N = M = K = 4``). Whether such a read can reach an output has not been
-  checked, and the reads should be removed from the RTL.
+* The equivalence checks of the routed input and output modules let the
+  netlist take any value where the RTL reference holds an unknown. In the
+  IM these are 16 unknown defaults in the update logic of registers of the
+  cell buffer and the ingress ports (``rd_active``, ``rd_phantom``,
+  ``wr_active``, ``writing``), which apply only where the register keeps its
+  value. In the
+  OM the link receiver reads ``expect_port[match_source]``, which passes
+  the end of the array at ``N = M = K = 4`` although the selected source
+  is always in range. The check of the CM has no such freedom.
 * Three one-line changes of the matcher's generate loops build in the
   simulator but are refused by slang, so ``make lint`` catches them and no
   test does.

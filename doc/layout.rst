@@ -81,6 +81,9 @@ Flow
      - ``tools/pnr.mk``
    * - Abstracts of the units for the top level, one per instance name.
      - ``syn/block_views.py``
+   * - Fixed places of the units in the top level, and the ingress and
+       egress pins of each module on the die edge beside it.
+     - ``syn/top_units.tcl``, ``syn/top_macros.tcl``, ``syn/top_pins.tcl``
    * - Power grid of the top level.
      - ``syn/pdn_top.tcl``
    * - Gate-level test of the whole synthesized 16-port netlist.
@@ -92,6 +95,15 @@ which both corners use. The clock is 2,500 ps (400 MHz) and every data port
 has separate minimum and maximum input and output delays, as described in
 the synthesis document under "Constraints". The units see those delays at
 their own ports.
+
+In the top level the four IMs stand in a column at the left edge of the core
+and the four OMs in a column at the right edge, each centered in a quarter of
+the core height, with the CMs in a column at the middle. The pins of the
+ingress ports of an IM are placed on the left edge within the height of that
+IM, and the egress pins of an OM on the right edge beside it, so that no
+port crosses the die. The credit buses from the OMs to the IMs do cross it.
+They leave the OM from a register and enter a register at the IM input,
+which gives them the whole cycle.
 
 The units route on M2 to M6 and bring their power grid out as M6 pins. The
 top level routes on M2 to M7 and straps M7 across the units, so that its
@@ -126,13 +138,13 @@ only at the ports.
 Results
 -------
 
-The figures below are from one run of ``make pnr`` on the RTL that has two
-pointer sets per arbiter, the parameterized IM buffer and a reset register
-stage in every module. The run times are the sums of the flow's steps up to
-the final report, without the abstracts for the top level. They were
-measured while other jobs kept the machine's 8 cores loaded several times
-over, so they are upper bounds. Cell counts exclude filler, tap and
-decap cells, and the area counts the standard cells and macros placed.
+The figures below are from one run of ``make pnr`` on the RTL with the
+register stage at the credit inputs of the IM. The run times are the sums of
+the flow's steps up to the final report, without the abstracts for the top
+level. They were measured while other jobs kept the machine's 8 cores loaded
+several times over, so they are upper bounds. Cell counts exclude filler,
+tap and decap cells, and the area counts the standard cells and macros
+placed.
 
 .. list-table:: Units, ``make pnr``
    :header-rows: 1
@@ -150,63 +162,61 @@ decap cells, and the area counts the standard cells and macros placed.
      - equivalence
      - layout time (min)
    * - CM(0)
-     - 8,461
-     - 1,562
+     - 8,695
+     - 1,567
      - 0
-     - 1,095
-     - 63.8 x 63.8
-     - 1,485.8 / 1,610.1
-     - 36.5 / 24.1
-     - 0 of 9,617
+     - 1,109
+     - 64.3 x 64.3
+     - 1,486.9 / 1,605.4
+     - 40.7 / 22.5
+     - 0 of 9,852
      - 0
      - equal
-     - 4.1
+     - 2.2
    * - IM(0)
-     - 208,758
-     - 28,983
+     - 218,087
+     - 29,238
      - 33
-     - 76,704
-     - 427.0 x 427.0
-     - 188.4 / 1,033.7
-     - 61.4 / 26.8
-     - 0 of 215,226
+     - 77,786
+     - 427.2 x 427.2
+     - 317.3 / 1,034.3
+     - 54.5 / 22.2
+     - 0 of 224,522
      - 0
      - equal
-     - 52.0
+     - 47.8
    * - OM(0)
-     - 185,822
-     - 28,638
+     - 179,709
+     - 28,700
      - 32
-     - 50,661
-     - 346.2 x 346.2
-     - 302.2 / 1,098.8
-     - 53.3 / 25.4
-     - 0 of 191,790
+     - 50,183
+     - 346.0 x 346.0
+     - 422.2 / 1,123.6
+     - 55.2 / 23.2
+     - 0 of 185,708
      - 0
      - equal
-     - 24.1
+     - 48.0
    * - top level
-     - 21,603 (synthesis)
-     - 5,013
+     - 30,418 (synthesis)
+     - 7,401
      - 12 units
      -
-     - 2,027.1 x 2,027.1
-     - -1,844 at WC after placement
+     -
+     - not reached
      - not reached
      - not reached
      - not reached
      - not run
-     - stopped in the clock tree step (out of memory)
+     - not run
 
-The equivalence checks of the routed netlists took 8 minutes and 4.2 GB
-(IM), 2.5 minutes and 4.0 GB (OM), both on two threads, and 9 seconds (CM).
+The equivalence checks of the routed netlists took 3.1 minutes and 4.7 GB
+(IM), 5.6 minutes and 4.2 GB (OM) and 13 seconds (CM), each on four threads.
 Each starts from 8 cycles of reset and treats the registers as free, since
-synthesis merges and removes some. Without the reset, the check of the IM
-against its synthesized netlist ended after 49 minutes with no answer. Where the
-reference holds values that the language leaves unknown, such as reads past
-the end of an array (in the CM crossbar and in the admission check of the
-ingress port),
-the netlist may take any value there.
+synthesis merges and removes some. The CM reference holds no unknown value,
+and its check gives the netlist no freedom. The IM and OM references still
+hold unknown values (see the known issues), and there the netlist may take
+any value.
 
 .. list-table:: Gate-level test, ``make pnr-gate``
    :header-rows: 1
@@ -216,35 +226,27 @@ the netlist may take any value there.
      - cells delivered
      - cycles with an unknown control output
      - result
-   * - 1,204,082 cells, 240,395 registers
+   * - 1,217,169 cells, 243,578 registers
      - 9,811
      - 9,480 of 9,480
      - 0
      - passed
 
-Synthesis and simulation of the gate-level test took 36 minutes on the
-loaded machine, most of it in synthesis.
+Synthesis of the gate-level netlist took 29 minutes and its simulation
+8 minutes on the loaded machine.
 
 Not run
 -------
 
-* The layout of the top level did not finish. Its floorplan, macro
-  placement, power grid and placement ran. In the clock tree step the
-  timing repair reached 16.7 GB and was killed by the operating system
-  while other jobs shared the machine, after three passes that had brought
-  the worst setup slack at WC from -1,844 ps after placement to -1,289 ps,
-  with 3,263 endpoints still failing. The top would not pass as it stands. The worst paths, about -1,100 ps by a timing run on the
-  placed database with estimated wires, run from the credit message outputs
-  of an OM (510 ps after the clock in its timing model) across the
-  2 mm die to the credit inputs of IM(0), whose timing model needs them
-  986 ps before the clock. The credit buses run from every OM to every IM,
-  so they cross the die whatever the placement of the units. A register
-  stage on the credit bus at the OM output or the IM input would remove
-  them. The ingress ports of IM(3) also miss, both the data inputs (939 ps)
-  and ``s_axis_tready`` (the worst endpoint before repair), between die-edge
-  pins with their 750 ps port delays and an IM placed away from the edge.
-  The equivalence check and the report check of the top level were not
-  run.
+* The layout of the top level did not finish on this RTL. The register
+  stage at the IM credit inputs should remove the worst paths of the
+  earlier run, where the credit messages left an OM 510 ps after the clock
+  and the IM needed them 986 ps before it, and the worst setup slack at WC
+  was -1,289 ps after three passes of the clock tree step's repair. The
+  fixed unit places and the pin constraints (``syn/top_units.tcl``) are
+  meant to remove its other misses, at the ingress ports of an IM placed
+  far from its pins. The equivalence check and the report check of the top
+  level were not run.
 * IM(1) to IM(3), CM(1) to CM(3) and OM(1) to OM(3) are not laid out alone,
   and the CMSD and CRRD-OG builds are not laid out.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
