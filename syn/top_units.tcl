@@ -4,8 +4,8 @@
 # edge, each centered in its own share of the core height, and the CMs stand
 # in a column at the middle. The ingress and egress pins of a module are put
 # on the edge beside it.
-set unit_edge_gap 20.0
-set unit_grid 1.08
+set ::unit_edge_gap 20.0
+set ::unit_grid 1.08
 
 proc unit_kind_index {name} {
   if {[regexp {g_(im|cm|om)\\?\[([0-9]+)\\?\]} $name match kind index]} {
@@ -15,13 +15,11 @@ proc unit_kind_index {name} {
 }
 
 proc unit_snap {value} {
-  global unit_grid
-  return [format %.3f [expr {round($value / $unit_grid) * $unit_grid}]]
+  return [format %.3f [expr {round($value / $::unit_grid) * $::unit_grid}]]
 }
 
 # place of every unit instance as a dict of name to {x y}, in microns
 proc unit_places {} {
-  global unit_edge_gap
   set block [ord::get_db_block]
   set dbu [$block getDbUnitsPerMicron]
   set core [$block getCoreArea]
@@ -50,8 +48,8 @@ proc unit_places {} {
     set share [expr {($core_uy - $core_ly) / [dict get $counts $kind]}]
     set y [expr {$core_ly + $index * $share + ($share - $height) / 2.0}]
     switch $kind {
-      im {set x [expr {$core_lx + $unit_edge_gap}]}
-      om {set x [expr {$core_ux - $unit_edge_gap - $width}]}
+      im {set x [expr {$core_lx + $::unit_edge_gap}]}
+      om {set x [expr {$core_ux - $::unit_edge_gap - $width}]}
       default {set x [expr {($core_lx + $core_ux - $width) / 2.0}]}
     }
     dict set places [$inst getName] [list [unit_snap $x] [unit_snap $y] $height $kind $index]
