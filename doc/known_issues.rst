@@ -49,16 +49,20 @@ Missed targets
      - IM(0), CM(0) and OM(0) each routed with no unrouted net, no router
        DRC violation, positive setup and hold slack at WC and BC, and
        equivalence proved. The top level with the units as macros reached
-       -1,289 ps of setup slack after placement and timing repair, before
-       the credit register stage.
-     - ``make pnr``, one attempt
-     - The worst top-level paths were the credit messages from every OM to
-       every IM (about -1.1 ns) and the ingress ports of an IM placed far
-       from the pins. The credit bus now has a register at the IM input,
-       and the units and port pins of the top now have fixed places, but
-       the top level has not been laid out again, so its routing, hold
-       timing, equivalence and report checks have never run. See the layout
-       document.
+       -1,289 ps of setup slack after the clock tree step's repair in the
+       first attempt and -3,506 ps after placement in the second.
+     - ``make pnr``, two attempts (the second stopped after placement)
+     - In the first attempt the worst top-level paths were the credit
+       messages from every OM to every IM (about -1.1 ns) and the ingress
+       ports of an IM placed far from the pins. The credit bus now has a
+       register at the IM input, and the units and port pins have fixed
+       places. After placement in the second attempt the worst setup slack
+       at WC was -3,506 ps, on the ingress data between the edge pins and
+       the IM's own pins on its far sides, and -2.2 ns on the notices from
+       every IM to every OM. The IM's pins must face its ingress edge, and
+       the notice bus needs a register stage like the credit bus. The
+       top's routing, hold timing, equivalence and report checks have never
+       run. See the layout document.
 
 Failing tests
 -------------

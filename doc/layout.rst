@@ -238,15 +238,20 @@ Synthesis of the gate-level netlist took 29 minutes and its simulation
 Not run
 -------
 
-* The layout of the top level did not finish on this RTL. The register
-  stage at the IM credit inputs should remove the worst paths of the
-  earlier run, where the credit messages left an OM 510 ps after the clock
-  and the IM needed them 986 ps before it, and the worst setup slack at WC
-  was -1,289 ps after three passes of the clock tree step's repair. The
-  fixed unit places and the pin constraints (``syn/top_units.tcl``) are
-  meant to remove its other misses, at the ingress ports of an IM placed
-  far from its pins. The equivalence check and the report check of the top
-  level were not run.
+* The layout of the top level did not finish on this RTL. Its second
+  attempt, with the IM credit register stage, the fixed unit places and
+  the pin constraints, was stopped for lack of time at the start of the
+  clock tree step. After placement the worst setup slack at WC was
+  -3,506 ps with estimated wires (-1,844 ps in the first attempt at the
+  same point), and the total was -5,438 ns. The worst paths run from the
+  ingress pins on the left edge to the data inputs of the IM beside them
+  (-2.4 to -3.5 ns), because the IM's own pins for those inputs lie on
+  other sides of the 427 um unit and the wires go round it, and the IM's
+  timing model needs the data 938 ps before its clock. The notices from
+  every IM to every OM are next (-2.2 ns at the OM's notice inputs), as
+  they cross the die between the columns and end in logic. No credit path
+  was among the worst. The routing, hold timing, equivalence check and
+  report check of the top level were not run.
 * IM(1) to IM(3), CM(1) to CM(3) and OM(1) to OM(3) are not laid out alone,
   and the CMSD and CRRD-OG builds are not laid out.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
