@@ -2161,6 +2161,7 @@ module tb_faults
     expect_value("EvLinkPoison entries at the links into OM 1", poisoned, WaitingCells);
     expect_value("EvEgressBadCell entries", logged(AKM_EV_EGRESS_BAD_CELL, port),
                  2 * (HeldCells - EgressReadAhead) + WaitingCells);
+  endtask
 
   // A first resynchronization of a port, alone in its slot, and four more from the next slot
   // on, all before the first one's replies arrive. Afterwards every pair must hold its credits.
