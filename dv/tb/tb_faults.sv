@@ -1838,7 +1838,7 @@ module tb_faults
       for (int c = 0; c < resync_cells(i); c++) send(i * N + c % 2, port);
     end
     started = int'(slot_number);
-    while (fabric.dut.u_fault_bfm.count(fabric.dut.u_fault_bfm.FaultCredit) < EgressReadAhead &&
+    while (fabric.dut.u_fault_bfm.count(FaultCredit) < EgressReadAhead &&
            int'(slot_number) - started < 60) begin
       wait_slots(1);
     end
@@ -1847,7 +1847,7 @@ module tb_faults
 
     // one resync per bad message, broadcast in its slot or the next
     foreach (fabric.dut.u_fault_bfm.records[e]) begin
-      if (fabric.dut.u_fault_bfm.records[e].kind == fabric.dut.u_fault_bfm.FaultCredit) begin
+      if (fabric.dut.u_fault_bfm.records[e].kind == FaultCredit) begin
         fault_slots.push_back(fabric.dut.u_fault_bfm.records[e].slot);
         expect_value("source IM of a bad credit", fabric.dut.u_fault_bfm.records[e].tag, 0);
       end
