@@ -2707,8 +2707,10 @@ Tests
        IM 0 cells that the stalled port reads ahead get bad parity, while
        every idle ingress port discards a bad-CRC cell in every slot. The
        port is then released and every IM sends it 16 more cells.
-     - Each bad message starts one resync of the port, broadcast in the
-       slot of the message or the next, so the second restarts the first.
+     - The first bad message starts a resync of the port, broadcast in the
+       slot of the message or the next. The second comes while the port is
+       in the window of that broadcast and is broadcast when the window
+       ends, 7 slots after the first.
        The log keeps its 64 entries, and the events lost before it and at it
        are at least the discards and the bad messages. Each IM then holds
        8 credits less its cells in the OM (4, 5, 3 and 6, where IM 0 would

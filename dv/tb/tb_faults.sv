@@ -1742,6 +1742,9 @@ module tb_faults
   // a stalled egress port reads two cells into its FIFO and output register
   localparam int EgressReadAhead = 2;
 
+  // broadcasts covering one port are at least this many slots apart
+  localparam int ResyncWindowSlots = 7;
+
   // ingress port of every cell that starts on one egress port
   int order_port = -1;
   int order_sources[$];
@@ -1804,6 +1807,7 @@ module tb_faults
     int started;
     int bad_credits;
     int fault_slots[$];
+    int window_end;
     require_full_log = 0;
     set_sinks(ReadyAlways, 100);
     if (N < 3) tb_fail("resync_lost_event needs at least 3 ports per module");
@@ -1845,7 +1849,8 @@ module tb_faults
     wait fork;
     wait_slots(40);
 
-    // one resync per bad message, broadcast in its slot or the next
+    // one resync per bad message, broadcast in its slot or the next, or when the window of the
+    // previous broadcast ends
     foreach (fabric.dut.u_fault_bfm.records[e]) begin
       if (fabric.dut.u_fault_bfm.records[e].kind == FaultCredit) begin
         fault_slots.push_back(fabric.dut.u_fault_bfm.records[e].slot);
@@ -1864,10 +1869,17 @@ module tb_faults
         tb_fail($sformatf("resync %0d of scope %0d index %0d, expected port %0d", e, item.scope,
                           item.index, port));
       end
-      if (item.slot < fault_slots[e] || item.slot > fault_slots[e] + 1) begin
+      // a request for a port still in the window of its last broadcast waits for the window
+      if (e > 0 && fault_slots[e] < window_end) begin
+        if (item.slot != window_end) begin
+          tb_fail($sformatf("resync broadcast in slot %0d for a bad credit in slot %0d, expected %0d",
+                            item.slot, fault_slots[e], window_end));
+        end
+      end else if (item.slot < fault_slots[e] || item.slot > fault_slots[e] + 1) begin
         tb_fail($sformatf("resync broadcast in slot %0d for a bad credit in slot %0d", item.slot,
                           fault_slots[e]));
       end
+      window_end = item.slot + ResyncWindowSlots;
     end
 
     // every event raised since the log filled is lost and counted
