@@ -116,6 +116,11 @@ Not built or not run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.
+* In the last ``make test`` before this landing, ``top_throughput_crrd_og``
+  ran past its 30-minute row limit with no verdict and no error in its log,
+  using about 25 minutes of processor time where the CRRD and CMSD rows
+  used about 14 and the same row had passed in 11 minutes in the run
+  before. The cause was not found. The row limit is now an hour.
 * ``make survivors``, which proves 22 one-line changes of the matcher
   equivalent, is not part of ``make ci`` (26 minutes on two jobs).
 * The 64-port fill test reaches the fill level that the lane-headroom rule
