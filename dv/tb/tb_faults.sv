@@ -2181,7 +2181,6 @@ module tb_faults
     localparam int Rounds = 6;
     localparam int BurstWrites = 4;
     localparam int PairCredits = 8;
-    localparam int ResyncWindow = 7;
     int port;
     int broadcasts;
     int held;
@@ -2216,11 +2215,11 @@ module tb_faults
     expect_at_least("resync broadcasts of the port", broadcasts, 2 * Rounds);
     held = 0;
     for (int e = 1; e < broadcasts; e++) begin
-      if (resyncs[e].slot - resyncs[e-1].slot < ResyncWindow) begin
+      if (resyncs[e].slot - resyncs[e-1].slot < ResyncWindowSlots) begin
         tb_fail($sformatf("resyncs of port %0d in slots %0d and %0d", port, resyncs[e-1].slot,
                           resyncs[e].slot));
       end
-      if (resyncs[e].slot - resyncs[e-1].slot == ResyncWindow) held++;
+      if (resyncs[e].slot - resyncs[e-1].slot == ResyncWindowSlots) held++;
     end
     expect_value("resyncs broadcast as the window ends", held, Rounds);
 
