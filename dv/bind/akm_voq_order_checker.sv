@@ -8,7 +8,8 @@ module akm_voq_order_checker
 ) (
     input logic                            clk,
     input logic                            rst,
-    input logic [Ports-1:0][BeatWidth-1:0] s_axis_tdata
+    input logic [Ports-1:0][BeatWidth-1:0] s_axis_tdata,
+    akm_link_if.rx                         link        [Links]
 );
 
   typedef logic [BeatWidth-1:0] beat_t;

@@ -22,7 +22,8 @@ bind akm_input_module akm_voq_order_checker #(
 ) u_voq_order_checker (
     .clk         (clk),
     .rst         (rst),
-    .s_axis_tdata(s_axis_tdata)
+    .s_axis_tdata(s_axis_tdata),
+    .link        (link)
 );
 
 bind akm_fabric akm_credit_pair_checker #(
