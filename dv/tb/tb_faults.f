@@ -1,21 +1,7 @@
 -F rtl/akm_fabric.f
 -F dv/sram/sram_models.f
 +incdir+dv/tb
-dv/bind/akm_cell_buffer_checker.sv
-dv/bind/akm_central_arbiter_checker.sv
-dv/bind/akm_credit_pair_checker.sv
-dv/bind/akm_credit_return_checker.sv
-dv/bind/akm_crossbar_checker.sv
-dv/bind/akm_csr_checker.sv
-dv/bind/akm_dispatch_matcher_checker.sv
-dv/bind/akm_egress_port_checker.sv
-dv/bind/akm_event_merge_checker.sv
-dv/bind/akm_fabric_checker.sv
-dv/bind/akm_fault_manager_checker.sv
-dv/bind/akm_ingress_port_checker.sv
-dv/bind/akm_link_receiver_checker.sv
-dv/bind/akm_voq_manager_checker.sv
-dv/bind/akm_voq_order_checker.sv
+-F dv/bind/checkers.f
 -F dv/cover/cover.f
 dv/model/akm_model_pkg.sv
 dv/model/akm_schedule_checker.sv
