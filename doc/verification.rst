@@ -530,9 +530,7 @@ indirect address builders as DPI-C functions, and ``akm_regs_pkg``
 that the header lacks stops the run, and a header that disagrees with the RTL
 fails the register checks. The C file finds the header by a path relative to
 its own folder and declares its functions with C linkage, so it builds both as
-C and as C++. Only the gate-level testbench still includes
-``dv/tb/akm_regs.svh``, which ``dv/tests/gen_regs_svh.py`` writes from the same
-header.
+C and as C++. The gate-level testbench uses the same package.
 
 Scoreboard
 ~~~~~~~~~~

@@ -2,7 +2,8 @@
 // added by the layout make rules.
 rtl/pkg/akm_pkg.sv
 -F dv/sram/sram_models.f
-+incdir+dv/tb
+dv/tb/akm_regs_dpi.c
+dv/tb/akm_regs_pkg.sv
 dv/tb/akm_cell_pkg.sv
 dv/bfm/akm_axis_source_bfm.sv
 dv/bfm/akm_axis_sink_bfm.sv

@@ -1,12 +1,11 @@
 module tb_fabric_gate
   import akm_pkg::*;
   import akm_cell_pkg::*;
+  import akm_regs_pkg::*;
 #(
     parameter int N = 4,
     parameter int K = 4
 );
-
-  `include "akm_regs.svh"
 
   localparam int P = N * K;
   localparam int ResetCycles = 16;
