@@ -270,11 +270,14 @@ module akm_fault_bfm
 
   // dispatch notices in cycle 0 of the data slot
   for (genvar n = 0; n < Notices; n++) begin : g_notice
+    logic parity_bad;
+
     always @(negedge clk) begin
       if (!in_reset && slot_cycle == '0 && notice_targets[n] && |notice[n].valid &&
           take(notice_budget)) begin
+        parity_bad = !notice[n].parity;
         note(FaultNotice, n, 0);
-        force notice[n].parity = !notice[n].parity;
+        force notice[n].parity = parity_bad;
         @(posedge clk);
         #0 release notice[n].parity;
       end
@@ -311,6 +314,18 @@ module akm_fault_bfm
   for (genvar l = 0; l < CentralLinks; l++) begin : g_link_watch
     assign link_data[l] = cm_link[l].data;
     assign link_side[l] = cm_link[l].side;
+  end
+
+  // A copied cell is taken from the crossbar output registers, not from cm_link, because a
+  // force whose value is read through the forced interface array does not build in Verilator.
+  logic       [BeatWidth-1:0] crossbar_data[CentralLinks];
+  link_side_t                 crossbar_side[CentralLinks];
+
+  for (genvar r = 0; r < M; r++) begin : g_crossbar_watch
+    for (genvar j = 0; j < K; j++) begin : g_output
+      assign crossbar_data[r*K+j] = g_cm[r].u_central_module.u_crossbar.out_data[j];
+      assign crossbar_side[r*K+j] = g_cm[r].u_central_module.u_crossbar.out_side[j];
+    end
   end
 
   for (genvar l = 0; l < CentralLinks; l++) begin : g_link
@@ -378,8 +393,8 @@ module akm_fault_bfm
       if (!in_reset && copy_target == l && copy_source >= 0 && copy_budget != 0 &&
           slot_cycle == SlotCycleWidth'((Central + ImToCmOutLatency + SlotCycles - 1) % SlotCycles))
       begin
-        force cm_link[l].data = link_data[copy_source];
-        force cm_link[l].side = link_side[copy_source];
+        force cm_link[l].data = crossbar_data[copy_source];
+        force cm_link[l].side = crossbar_side[copy_source];
         @(negedge clk);
         if (link_side[copy_source].valid && link_side[copy_source].first && take(copy_budget)) begin
           note(FaultLinkCopy, l, int'(link_data[copy_source][TagBit+:32]));
