@@ -912,6 +912,26 @@ is built from the C register header through ``akm_regs_pkg``.
    * - ``reset_irq``
      - As the reset alone, entered with ``irq`` high.
      - ``irq`` is low from the cycle in which ``rst_n`` falls.
+   * - ``control_paths``
+     - Indirect accesses at the edges of spaces 5, 6, 8 and 9: the last valid
+       index, the first invalid one, kind 3, writes to read-only words and
+       IMs that do not exist. Pointer writes while the scheduler runs, then
+       with the scheduler drained, beyond and inside their range in both
+       sets. Six cells with a bad CRC, then LOG_POP of 2 and of 1000. Four
+       cells to four VOQs with every CM masked, WATCHDOG_THRESHOLD at its
+       reset value, at 0 and then at 4. Software resyncs of every scope under
+       40% load, back to back and spaced by a few slots.
+     - Each access ends with the outcome of the indirect access table of the
+       register reference and three wait states, or nine where no unit owns
+       the address. A refused pointer write leaves the pointer, an accepted
+       one changes its own set only. The log holds the six ``EvIngressCrc``
+       entries in order with rising stamps, entries at and past LOG_COUNT read
+       zero, and the pops leave 4 and then 0 entries. Each waiting VOQ
+       reports ``EvWatchdog`` once, with location ``64*i + v`` and detail
+       ``v``, only after the threshold is lowered to 4, and not again in the
+       next ten slots. After the resyncs every VOQ holds 8 credits with
+       nothing in flight, no resync timeout or credit parity event is logged,
+       and all checks hold.
 
 Worked examples
 ---------------

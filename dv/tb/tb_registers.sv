@@ -665,6 +665,457 @@ module tb_registers
     scoreboard.final_check();
   endtask
 
+  // control paths: indirect map edges, error log words, watchdog and software resyncs
+  localparam int Queues = N * K;
+  localparam int RefusedKind = 3;
+
+  int unsigned ev_watchdog = header_value("AKM_EV_WATCHDOG");
+
+  function automatic int unsigned ind_address(int unsigned space, int unsigned upper,
+                                              int unsigned lower);
+    return (space << AKM_IND_SPACE_SHIFT) | (upper << AKM_IND_MODULE_SHIFT) | lower;
+  endfunction
+
+  function automatic int unsigned fault_word(int unsigned block, int unsigned offset);
+    return ind_address(AKM_SPACE_FAULT, block, offset);
+  endfunction
+
+  // one indirect access with its outcome, wait states and, for a read, its data
+  task automatic ind_expect(bit write, int unsigned address, logic [31:0] data, bit refused,
+                            logic [31:0] expected, string what);
+    logic [31:0] value;
+    logic [31:0] unused;
+    int          errors_before;
+    errors_before = fabric.u_apb.errors;
+    access (1, AKM_IND_ADDR, address, unused, 0, 0);
+    access (write, AKM_IND_DATA, data, value, refused, IndirectWaitStates);
+    if (fabric.u_apb.errors != errors_before) begin
+      tb_fail($sformatf(
+              "%s: indirect %s of 0x%04h, PSLVERR expected %b",
+              what,
+              write ? "write" : "read",
+              address,
+              refused
+              ));
+    end
+    if (!write && value !== expected) begin
+      tb_fail($sformatf("%s: 0x%04h reads 0x%08h, expected 0x%08h", what, address, value, expected
+              ));
+    end
+  endtask
+
+  // an address that no unit owns times out
+  task automatic ind_unowned(int unsigned address, string what);
+    logic [31:0] value;
+    logic [31:0] unused;
+    access (1, AKM_IND_ADDR, address, unused, 0, 0);
+    access (0, AKM_IND_DATA, '0, value, 1, TimeoutWaitStates);
+    if (value !== 32'h0) tb_fail($sformatf("%s: 0x%04h reads 0x%08h", what, address, value));
+  endtask
+
+  task automatic set_scheduler(bit enable);
+    logic [31:0] value;
+    reg_write(AKM_CTRL, enable ? AKM_CTRL_RESET : (AKM_CTRL_RESET & ~AKM_CTRL_ENABLE_MASK));
+    if (!enable) begin
+      for (int poll = 0; poll < 8; poll++) begin
+        reg_read(AKM_STATUS, value);
+        if ((value & AKM_STATUS_DRAINED_MASK) != 0) return;
+        wait_cycles(SlotCycles);
+      end
+      tb_fail("STATUS.DRAINED never set after the scheduler was disabled");
+    end
+  endtask
+
+  task automatic test_voq_space();
+    int unsigned kind_shift;
+    kind_shift = AKM_IND_KIND_SHIFT;
+    for (int i = 0; i < K; i++) begin
+      ind_expect(0, akm_regs_ind_voq(i, AKM_VOQ_OCCUPANCY, Queues - 1), '0, 0, 0, $sformatf(
+                 "IM %0d occupancy", i));
+      ind_expect(0, akm_regs_ind_voq(i, AKM_VOQ_CREDITS, i), '0, 0, PairCredits, $sformatf(
+                 "IM %0d credits", i));
+      ind_expect(0, akm_regs_ind_voq(i, AKM_VOQ_IN_FLIGHT, 0), '0, 0, 0, $sformatf(
+                 "IM %0d in flight", i));
+      ind_expect(0, ind_address(AKM_SPACE_VOQ, i, (RefusedKind << kind_shift) | 1), '0, 1, 0,
+                 $sformatf("IM %0d VOQ kind 3", i));
+      if (Queues < 64) begin
+        ind_expect(0, akm_regs_ind_voq(i, AKM_VOQ_CREDITS, Queues), '0, 1, 0, $sformatf(
+                   "IM %0d VOQ beyond the last", i));
+      end
+      ind_expect(1, akm_regs_ind_voq(i, AKM_VOQ_CREDITS, 0), 32'h3, 1, 0, $sformatf(
+                 "IM %0d credit write", i));
+    end
+    ind_expect(0, akm_regs_ind_voq(0, AKM_VOQ_CREDITS, 0), '0, 0, PairCredits,
+               "IM 0 credits after a refused write");
+    if (K < 16) ind_unowned(akm_regs_ind_voq(K, AKM_VOQ_CREDITS, 0), "VOQ space of IM K");
+  endtask
+
+  // pointer range of P_L or P_ML, of P_V and of P_SL
+  function automatic int link_pointer_range();
+    return (Scheme == 1) ? K : Queues;
+  endfunction
+
+  task automatic test_matcher_space();
+    int unsigned kind_shift;
+    int          last_voq;
+    kind_shift = AKM_IND_KIND_SHIFT;
+    last_voq   = Queues - 1;
+
+    // reads while the scheduler runs, refusals of addresses that hold nothing
+    for (int i = 0; i < K; i++) begin
+      for (int set = 0; set < int'(AKM_POINTER_SETS); set++) begin
+        ind_expect(0, akm_regs_ind_matcher(set, i, AKM_MATCHER_LINK_POINTER, M - 1), '0, 0, 0,
+                   $sformatf("IM %0d set %0d P_L", i, set));
+        ind_expect(0, ind_address(AKM_SPACE_MATCHER, set * 8 + i, RefusedKind << kind_shift), '0, 1,
+                   0, $sformatf("IM %0d set %0d pointer kind 3", i, set));
+      end
+      if (M < 64) begin
+        ind_expect(0, akm_regs_ind_matcher(0, i, AKM_MATCHER_LINK_POINTER, M), '0, 1, 0, $sformatf(
+                   "IM %0d link pointer M", i));
+      end
+      if (Queues < 64) begin
+        ind_expect(0, akm_regs_ind_matcher(1, i, AKM_MATCHER_VOQ_POINTER, Queues), '0, 1, 0,
+                   $sformatf("IM %0d VOQ pointer Q", i));
+      end
+      if (Scheme == 1) begin
+        ind_expect(0, akm_regs_ind_matcher(0, i, AKM_MATCHER_SLAVE_POINTER, (K - 1) * 8 + M - 1),
+                   '0, 0, 0, $sformatf("IM %0d P_SL of the last group and link", i));
+        if (K < 8) begin
+          ind_expect(0, akm_regs_ind_matcher(0, i, AKM_MATCHER_SLAVE_POINTER, K * 8), '0, 1, 0,
+                     $sformatf("IM %0d P_SL of group K", i));
+        end
+        if (M < 8) begin
+          ind_expect(0, akm_regs_ind_matcher(1, i, AKM_MATCHER_SLAVE_POINTER, M), '0, 1, 0,
+                     $sformatf("IM %0d P_SL of link M", i));
+        end
+      end else begin
+        ind_expect(0, akm_regs_ind_matcher(0, i, AKM_MATCHER_SLAVE_POINTER, 0), '0, 1, 0, $sformatf(
+                   "IM %0d P_SL outside CMSD", i));
+      end
+    end
+    if (K < 8) ind_unowned(akm_regs_ind_matcher(0, K, AKM_MATCHER_LINK_POINTER, 0), "matcher K");
+
+    // a write before the scheduler has drained is refused and leaves the pointer
+    ind_expect(1, akm_regs_ind_matcher(0, 0, AKM_MATCHER_LINK_POINTER, 0), 32'h1, 1, 0,
+               "P_L write while the scheduler runs");
+    ind_expect(0, akm_regs_ind_matcher(0, 0, AKM_MATCHER_LINK_POINTER, 0), '0, 0, 0,
+               "P_L after the refused write");
+
+    set_scheduler(0);
+    for (int i = 0; i < K; i++) begin
+      for (int set = 0; set < int'(AKM_POINTER_SETS); set++) begin
+        int other;
+        other = 1 - set;
+        ind_expect(1, akm_regs_ind_matcher(set, i, AKM_MATCHER_LINK_POINTER, 0),
+                   32'(link_pointer_range()), 1, 0, "P_L write beyond its range");
+        ind_expect(1, akm_regs_ind_matcher(set, i, AKM_MATCHER_VOQ_POINTER, last_voq), 32'(M), 1, 0,
+                   "P_V write beyond its range");
+        ind_expect(1, akm_regs_ind_matcher(set, i, AKM_MATCHER_LINK_POINTER, M - 1),
+                   32'(link_pointer_range() - 1), 0, 0, "P_L write while drained");
+        ind_expect(1, akm_regs_ind_matcher(set, i, AKM_MATCHER_VOQ_POINTER, last_voq), 32'(M - 1),
+                   0, 0, "P_V write while drained");
+        ind_expect(0, akm_regs_ind_matcher(set, i, AKM_MATCHER_LINK_POINTER, M - 1), '0, 0,
+                   32'(link_pointer_range() - 1), "P_L read back");
+        ind_expect(0, akm_regs_ind_matcher(set, i, AKM_MATCHER_VOQ_POINTER, last_voq), '0, 0,
+                   32'(M - 1), "P_V read back");
+        ind_expect(0, akm_regs_ind_matcher(other, i, AKM_MATCHER_LINK_POINTER, M - 1), '0, 0, 0,
+                   "P_L of the other set");
+        ind_expect(0, akm_regs_ind_matcher(other, i, AKM_MATCHER_VOQ_POINTER, last_voq), '0, 0, 0,
+                   "P_V of the other set");
+        if (Scheme == 1) begin
+          ind_expect(1, akm_regs_ind_matcher(set, i, AKM_MATCHER_SLAVE_POINTER, 8 + M - 1), 32'(N),
+                     1, 0, "P_SL write beyond its range");
+          ind_expect(1, akm_regs_ind_matcher(set, i, AKM_MATCHER_SLAVE_POINTER, 8 + M - 1),
+                     32'(N - 1), 0, 0, "P_SL write while drained");
+          ind_expect(0, akm_regs_ind_matcher(set, i, AKM_MATCHER_SLAVE_POINTER, 8 + M - 1), '0, 0,
+                     32'(N - 1), "P_SL read back");
+          ind_expect(0, akm_regs_ind_matcher(other, i, AKM_MATCHER_SLAVE_POINTER, 8 + M - 1), '0, 0,
+                     0, "P_SL of the other set");
+          ind_expect(1, akm_regs_ind_matcher(set, i, AKM_MATCHER_SLAVE_POINTER, 8 + M - 1), '0, 0,
+                     0, "P_SL restored");
+        end
+        ind_expect(1, akm_regs_ind_matcher(set, i, AKM_MATCHER_LINK_POINTER, M - 1), '0, 0, 0,
+                   "P_L restored");
+        ind_expect(1, akm_regs_ind_matcher(set, i, AKM_MATCHER_VOQ_POINTER, last_voq), '0, 0, 0,
+                   "P_V restored");
+      end
+    end
+    set_scheduler(1);
+    wait_cycles(2 * SlotCycles);
+    reg_expect(AKM_STATUS, 32'h0, "STATUS after the scheduler was enabled again");
+  endtask
+
+  task automatic test_fault_space();
+    int unsigned om_shift;
+    om_shift = AKM_IND_LINK_OM_SHIFT;
+
+    // link error counts
+    ind_expect(0, ind_address(AKM_SPACE_LINK, M - 1, ((K - 1) << om_shift) | AKM_LINK_UNEXPECTED),
+               '0, 0, 0, "link count of the last CM and OM");
+    if (M < 16) begin
+      ind_expect(0, ind_address(AKM_SPACE_LINK, M, AKM_LINK_CRC), '0, 1, 0, "link count of CM M");
+    end
+    if (K < 16) begin
+      ind_expect(0, ind_address(AKM_SPACE_LINK, 0, K << om_shift), '0, 1, 0, "link count of OM K");
+    end
+    ind_expect(0, ind_address(AKM_SPACE_LINK, 0, 4), '0, 1, 0, "link count kind 4");
+    ind_expect(1, ind_address(AKM_SPACE_LINK, 0, AKM_LINK_CRC), 32'h5, 1, 0, "link count write");
+
+    // event counters, masking counts and the log's own words
+    for (int class_index = 0; class_index <= int'(AKM_FAULT_EVENT_OVERFLOW); class_index++) begin
+      ind_expect(0, fault_word(AKM_FAULT_COUNTERS, class_index), '0, 0, 0, $sformatf(
+                 "fault counter %0d", class_index));
+    end
+    ind_expect(0, fault_word(AKM_FAULT_COUNTERS, AKM_FAULT_EVENT_OVERFLOW + 1), '0, 1, 0,
+               "fault counter beyond the last");
+    ind_expect(1, fault_word(AKM_FAULT_COUNTERS, AKM_FAULT_GRANT_PARITY), 32'h1, 1, 0,
+               "fault counter write");
+    for (int r = 0; r < M; r++) begin
+      ind_expect(0, fault_word(AKM_FAULT_MASK_COUNTS, r), '0, 0, 0, $sformatf(
+                 "masking count of CM %0d", r));
+    end
+    ind_expect(0, fault_word(AKM_FAULT_MASK_COUNTS, M), '0, 1, 0, "masking count of CM M");
+    ind_expect(0, fault_word(3, 0), '0, 1, 0, "fault block 3");
+    ind_expect(0, fault_word(AKM_FAULT_LOG, AKM_LOG_POP + 1), '0, 1, 0, "log offset 3");
+    ind_expect(0, fault_word(AKM_FAULT_LOG, AKM_LOG_ENTRY_BASE - 1), '0, 1, 0, "log offset 0x3F");
+    ind_expect(0, fault_word(AKM_FAULT_LOG, AKM_LOG_ENTRY_BASE + 2 * AKM_LOG_ENTRIES), '0, 1, 0,
+               "log offset past the last entry");
+    ind_expect(0, fault_word(AKM_FAULT_LOG, AKM_LOG_POP), '0, 0, 0, "LOG_POP read");
+    ind_expect(0, fault_word(AKM_FAULT_LOG, AKM_LOG_OVERFLOW), '0, 0, 0, "LOG_OVERFLOW");
+    ind_expect(1, fault_word(AKM_FAULT_LOG, AKM_LOG_COUNT), 32'h1, 1, 0, "LOG_COUNT write");
+    ind_expect(0, fault_word(AKM_FAULT_LOG, AKM_LOG_ENTRY_BASE), '0, 0, 0,
+               "entry 0 of an empty log");
+  endtask
+
+  function automatic int unsigned log_field(logic [31:0] word, int unsigned mask,
+                                            int unsigned shift);
+    return (word & mask) >> shift;
+  endfunction
+
+  task automatic read_log(output logic [31:0] words[$]);
+    logic [31:0] count;
+    logic [31:0] value;
+    words.delete();
+    ind_read(akm_regs_ind_log(AKM_LOG_COUNT), count);
+    for (int e = 0; e < int'(count); e++) begin
+      ind_read(akm_regs_ind_log(AKM_LOG_ENTRY_BASE + 2 * e), value);
+      words.push_back(value);
+      ind_read(akm_regs_ind_log(AKM_LOG_ENTRY_BASE + 2 * e + 1), value);
+      words.push_back(value);
+    end
+  endtask
+
+  task automatic pop_log();
+    logic [31:0] count;
+    ind_read(akm_regs_ind_log(AKM_LOG_COUNT), count);
+    if (count != 0) ind_write(akm_regs_ind_log(AKM_LOG_POP), count);
+  endtask
+
+  // entries in arrival order, entries at and past LOG_COUNT zero, pops of one and of too many
+  task automatic test_log_words();
+    localparam int BadCells = 6;
+    logic [31:0] words[$];
+    logic [31:0] value;
+    int unsigned previous_slot;
+
+    for (int c = 0; c < BadCells; c++) begin
+      send((3 * c) % P, (c + 1) % P, FaultCrc);
+      wait_cycles(2 * SlotCycles);
+    end
+    wait_cycles(4 * SlotCycles);
+    read_log(words);
+    if (words.size() != 2 * BadCells) begin
+      tb_fail($sformatf("%0d log entries after %0d bad cells", words.size() / 2, BadCells));
+    end else begin
+      for (int e = 0; e < BadCells; e++) begin
+        int unsigned code;
+        int unsigned location;
+        int unsigned slot;
+        code = log_field(words[2*e], AKM_LOG_CODE_MASK, AKM_LOG_CODE_SHIFT);
+        location = log_field(words[2*e], AKM_LOG_LOCATION_MASK, AKM_LOG_LOCATION_SHIFT);
+        slot = log_field(words[2*e], AKM_LOG_SLOT_MASK, AKM_LOG_SLOT_SHIFT);
+        if (code != AKM_EV_INGRESS_CRC || location != 32'((3 * e) % P)) begin
+          tb_fail($sformatf(
+                  "log entry %0d: code 0x%02h at %0d, expected 0x%02h at %0d",
+                  e,
+                  code,
+                  location,
+                  AKM_EV_INGRESS_CRC,
+                  (3 * e) % P
+                  ));
+        end
+        if (e > 0 && slot <= previous_slot) begin
+          tb_fail($sformatf("log entry %0d stamped slot %0d after slot %0d", e, slot, previous_slot
+                  ));
+        end
+        if (words[2*e+1][31:16] != '0) begin
+          tb_fail($sformatf("log entry %0d word 1 is 0x%08h", e, words[2*e+1]));
+        end
+        previous_slot = slot;
+      end
+    end
+    ind_expect(0, akm_regs_ind_log(AKM_LOG_ENTRY_BASE + 2 * BadCells), '0, 0, 0,
+               "entry at LOG_COUNT");
+    ind_expect(0, akm_regs_ind_log(AKM_LOG_ENTRY_BASE + 2 * AKM_LOG_ENTRIES - 1), '0, 0, 0,
+               "word 1 of the last entry");
+
+    ind_write(akm_regs_ind_log(AKM_LOG_POP), 2);
+    ind_expect(0, akm_regs_ind_log(AKM_LOG_COUNT), '0, 0, BadCells - 2,
+               "LOG_COUNT after a pop of 2");
+    if (words.size() == 2 * BadCells) begin
+      ind_expect(0, akm_regs_ind_log(AKM_LOG_ENTRY_BASE), '0, 0, words[4], "entry 0 after the pop");
+      ind_expect(0, akm_regs_ind_log(AKM_LOG_ENTRY_BASE + 1), '0, 0, words[5],
+                 "entry 0 word 1 after the pop");
+    end
+    ind_write(akm_regs_ind_log(AKM_LOG_POP), 1000);
+    ind_expect(0, akm_regs_ind_log(AKM_LOG_COUNT), '0, 0, 0, "LOG_COUNT after popping too many");
+    ind_expect(0, akm_regs_ind_log(AKM_LOG_ENTRY_BASE), '0, 0, 0, "entry 0 after the log emptied");
+    ind_read(akm_regs_ind_log(AKM_LOG_OVERFLOW), value);
+    if (value != 0) tb_fail($sformatf("LOG_OVERFLOW %0d with a short log", value));
+  endtask
+
+  // With every CM masked no VOQ is granted, so each waiting VOQ reports once at the threshold.
+  task automatic test_watchdog();
+    localparam int Waiting = 4;
+    logic        [31:0] words            [      $];
+    int unsigned        expected_location[      $];
+    int                 found            [Waiting];
+    int                 ingress;
+    int                 egress;
+
+    pop_log();
+    reg_write(AKM_CM_MASK, cm_bits());
+    wait_cycles(4 * SlotCycles);
+    for (int w = 0; w < Waiting; w++) begin
+      int i;
+      int j;
+      int h;
+      i       = w % K;
+      ingress = i * N + (w % N);
+      egress  = ((w + 1) % K) * N + ((w + 2) % N);
+      j       = egress / N;
+      h       = egress % N;
+      expected_location.push_back(32'(64 * i + h * K + j));
+      send(ingress, egress);
+    end
+    wait_cycles(12 * SlotCycles);
+    ind_expect(0, akm_regs_ind_log(AKM_LOG_COUNT), '0, 0, 0, "log below the watchdog threshold");
+
+    reg_write(AKM_WATCHDOG_THRESHOLD, 0);
+    wait_cycles(4 * SlotCycles);
+    ind_expect(0, akm_regs_ind_log(AKM_LOG_COUNT), '0, 0, 0, "log with the watchdog off");
+
+    // a threshold below the running count reports at the next waiting slot
+    reg_write(AKM_WATCHDOG_THRESHOLD, 4);
+    wait_cycles(3 * SlotCycles);
+    read_log(words);
+    found = '{default: 0};
+    for (int e = 0; e < words.size() / 2; e++) begin
+      int unsigned code;
+      int unsigned location;
+      int          matched;
+      code = log_field(words[2*e], AKM_LOG_CODE_MASK, AKM_LOG_CODE_SHIFT);
+      location = log_field(words[2*e], AKM_LOG_LOCATION_MASK, AKM_LOG_LOCATION_SHIFT);
+      matched = -1;
+      foreach (expected_location[w]) if (expected_location[w] == location) matched = w;
+      if (code != ev_watchdog || matched < 0) begin
+        tb_fail($sformatf("watchdog: log entry code 0x%02h at %0d", code, location));
+      end else begin
+        found[matched]++;
+        if (words[2*e+1] != location % 64) begin
+          tb_fail($sformatf("watchdog: entry at %0d has detail 0x%08h", location, words[2*e+1]));
+        end
+      end
+    end
+    foreach (found[w]) begin
+      if (found[w] != 1) begin
+        tb_fail($sformatf("watchdog: %0d reports for location %0d", found[w], expected_location[w]
+                ));
+      end
+    end
+
+    // one report until the next grant
+    wait_cycles(10 * SlotCycles);
+    ind_expect(0, akm_regs_ind_log(AKM_LOG_COUNT), '0, 0, words.size() / 2,
+               "log after ten more waiting slots");
+    pop_log();
+
+    reg_write(AKM_CM_MASK, 32'h0);
+    drain(4000);
+    reg_write(AKM_WATCHDOG_THRESHOLD, AKM_WATCHDOG_THRESHOLD_RESET);
+    $display("registers: watchdog reported %0d waiting VOQs once each", Waiting);
+  endtask
+
+  // resyncs of every scope written back to back and apart under traffic
+  task automatic test_software_resync();
+    logic        [31:0] words     [$];
+    logic        [31:0] value;
+    int                 wrong;
+    int unsigned        om_scope;
+    int unsigned        all_scope;
+    om_scope  = AKM_RESYNC_SCOPE_OM << AKM_RESYNC_SCOPE_SHIFT;
+    all_scope = AKM_RESYNC_SCOPE_ALL << AKM_RESYNC_SCOPE_SHIFT;
+
+    pop_log();
+    traffic_load = 400;
+    traffic_on   = 1;
+    wait_cycles(20 * SlotCycles);
+    reg_write(AKM_RESYNC_CTRL, 32'(P / 2 + 1));
+    reg_write(AKM_RESYNC_CTRL, om_scope | 32'(K / 2));
+    reg_write(AKM_RESYNC_CTRL, all_scope);
+    reg_write(AKM_RESYNC_CTRL, 32'(P / 2 + 1));
+    reg_write(AKM_RESYNC_CTRL, om_scope | 32'(K - 1));
+    reg_write(AKM_RESYNC_CTRL, om_scope | 32'(K - 1));
+    reg_write(AKM_RESYNC_CTRL, 32'(P - 1));
+    wait_cycles(30 * SlotCycles);
+    for (int step = 0; step < K; step++) begin
+      reg_write(AKM_RESYNC_CTRL, 32'(step * N + step % N));
+      wait_cycles(3 * SlotCycles);
+      reg_write(AKM_RESYNC_CTRL, om_scope | 32'(step));
+      wait_cycles(2 * SlotCycles);
+    end
+    wait_cycles(30 * SlotCycles);
+    drain(20000);
+
+    wrong = 0;
+    for (int i = 0; i < K; i++) begin
+      for (int v = 0; v < Queues; v++) begin
+        ind_read(akm_regs_ind_voq(i, AKM_VOQ_CREDITS, v), value);
+        if (value != PairCredits) wrong++;
+        ind_read(akm_regs_ind_voq(i, AKM_VOQ_IN_FLIGHT, v), value);
+        if (value != 0) wrong++;
+        ind_read(akm_regs_ind_voq(i, AKM_VOQ_OCCUPANCY, v), value);
+        if (value != 0) wrong++;
+      end
+    end
+    if (wrong != 0)
+      tb_fail($sformatf("resync: %0d credits, in-flight or occupancy counts off", wrong));
+
+    read_log(words);
+    for (int e = 0; e < words.size() / 2; e++) begin
+      int unsigned code;
+      code = log_field(words[2*e], AKM_LOG_CODE_MASK, AKM_LOG_CODE_SHIFT);
+      if (code == AKM_EV_RESYNC_TIMEOUT || code == AKM_EV_CREDIT_PARITY) begin
+        tb_fail($sformatf("resync: log entry code 0x%02h", code));
+      end
+    end
+    pop_log();
+    $display("registers: software resyncs of every scope, %0d cells delivered",
+             scoreboard.delivered);
+  endtask
+
+  task automatic test_control_paths();
+    scoreboard.allow_limit_drops = 0;
+    test_voq_space();
+    test_matcher_space();
+    test_fault_space();
+    test_log_words();
+    test_watchdog();
+    test_software_resync();
+    drain(20000);
+    scoreboard.final_check();
+  endtask
+
   string test_name;
 
   initial begin
@@ -676,10 +1127,11 @@ module tb_registers
     wait_cycles(ResetSyncStages + 2);
     $display("registers: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
     case (test_name)
-      "registers": test_registers();
-      "reset":     test_reset();
-      "reset_irq": test_reset_irq();
-      default:     tb_fail($sformatf("unknown test %s", test_name));
+      "registers":     test_registers();
+      "reset":         test_reset();
+      "reset_irq":     test_reset_irq();
+      "control_paths": test_control_paths();
+      default:         tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("registers: %0d cycles simulated, %0d register accesses", cycle,
