@@ -1512,7 +1512,20 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, as
 ``FILE:FIRST[-LAST] | reason`` for lines and branches of an RTL file, or as
 ``GROUP.POINT.BIN | reason`` for a cover bin. An exclusion without a reason
 stops the run. Code is excluded only where the specification makes it
-unreachable, never to reach the target. There are no exclusions.
+unreachable, never to reach the target.
+
+.. list-table:: Exclusions of the control RTL
+   :header-rows: 1
+
+   * - file and lines
+     - reason
+   * - ``rtl/im/akm_voq_phase2.sv`` 65 to 76
+     - ``build_module_table`` and ``build_port_table`` fill the constant
+       tables ``ModuleOfVoq`` and ``PortOfVoq``, so they run only at
+       elaboration.
+   * - ``rtl/ctl/akm_fault_manager.sv`` 85 to 91
+     - ``class_code`` is called with loop constants only, so Verilator folds
+       every call at elaboration and no line of it runs in simulation.
 
 Verilator ignores ``binsof`` in a cross, so an ``ignore_bins`` of a cross
 is still counted there. A cross combination that the specification rules
