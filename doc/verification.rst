@@ -1475,6 +1475,11 @@ Verilator.
        5 cycles after ``rst_n`` rose, 144 counters compared without a
        mismatch in each)
      - pass, with the same figures
+   * - ``top_registers_crrd``, ``top_reset_crrd``, ``top_reset_irq``,
+       ``top_control_paths_crrd``
+     - pass
+     - pass (``top_control_paths_cmsd`` and ``top_control_paths_crrd_og``
+       too)
    * - every row of ``tb_faults``
      - does not build (see below)
      - pass at ``N = M = K = 4``, and ``fault_lost_events_8``,
