@@ -1043,7 +1043,8 @@ module tb_registers
     reg_write(AKM_CM_MASK, 32'h0);
     drain(4000);
     reg_write(AKM_WATCHDOG_THRESHOLD, AKM_WATCHDOG_THRESHOLD_RESET);
-    $display("registers: watchdog reported %0d waiting VOQs once each", Waiting);
+    $display("registers: watchdog, %0d log entries for %0d waiting VOQs", words.size() / 2,
+             Waiting);
   endtask
 
   // resyncs of every scope written back to back and apart under traffic
