@@ -910,6 +910,26 @@ is built from the C register header through ``akm_regs_pkg``.
    * - ``reset_irq``
      - As the reset alone, entered with ``irq`` high.
      - ``irq`` is low from the cycle in which ``rst_n`` falls.
+   * - ``control_paths``
+     - Indirect accesses at the edges of spaces 5, 6, 8 and 9: the last valid
+       index, the first invalid one, kind 3, writes to read-only words and
+       IMs that do not exist. Pointer writes while the scheduler runs, then
+       with the scheduler drained, beyond and inside their range in both
+       sets. Six cells with a bad CRC, then LOG_POP of 2 and of 1000. Four
+       cells to four VOQs with every CM masked, WATCHDOG_THRESHOLD at its
+       reset value, at 0 and then at 4. Software resyncs of every scope under
+       40% load, back to back and spaced by a few slots.
+     - Each access ends with the outcome of the indirect access table of the
+       register reference and three wait states, or nine where no unit owns
+       the address. A refused pointer write leaves the pointer, an accepted
+       one changes its own set only. The log holds the six ``EvIngressCrc``
+       entries in order with rising stamps, entries at and past LOG_COUNT read
+       zero, and the pops leave 4 and then 0 entries. Each waiting VOQ
+       reports ``EvWatchdog`` once, with location ``64*i + v`` and detail
+       ``v``, only after the threshold is lowered to 4, and not again in the
+       next ten slots. After the resyncs every VOQ holds 8 credits with
+       nothing in flight, no resync timeout or credit parity event is logged,
+       and all checks hold.
 
 Worked examples
 ---------------
@@ -1453,6 +1473,11 @@ Verilator.
        5 cycles after ``rst_n`` rose, 144 counters compared without a
        mismatch in each)
      - pass, with the same figures
+   * - ``top_registers_crrd``, ``top_reset_crrd``, ``top_reset_irq``,
+       ``top_control_paths_crrd``
+     - pass
+     - pass (``top_control_paths_cmsd`` and ``top_control_paths_crrd_og``
+       too)
    * - every row of ``tb_faults``
      - does not build (see below)
      - pass at ``N = M = K = 4``, and ``fault_lost_events_8``,
@@ -1490,7 +1515,20 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, as
 ``FILE:FIRST[-LAST] | reason`` for lines and branches of an RTL file, or as
 ``GROUP.POINT.BIN | reason`` for a cover bin. An exclusion without a reason
 stops the run. Code is excluded only where the specification makes it
-unreachable, never to reach the target. There are no exclusions.
+unreachable, never to reach the target.
+
+.. list-table:: Exclusions of the control RTL
+   :header-rows: 1
+
+   * - file and lines
+     - reason
+   * - ``rtl/im/akm_voq_phase2.sv`` 65 to 76
+     - ``build_module_table`` and ``build_port_table`` fill the constant
+       tables ``ModuleOfVoq`` and ``PortOfVoq``, so they run only at
+       elaboration.
+   * - ``rtl/ctl/akm_fault_manager.sv`` 85 to 91
+     - ``class_code`` is called with loop constants only, so Verilator folds
+       every call at elaboration and no line of it runs in simulation.
 
 Verilator ignores ``binsof`` in a cross, so an ``ignore_bins`` of a cross
 is still counted there. A cross combination that the specification rules
