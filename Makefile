@@ -86,8 +86,8 @@ coverage:
 	python3 dv/coverage/run_coverage.py dv/tests.txt --jobs $(JOBS) --work $(BUILD_DIR)/coverage
 
 # formal: proofs at small sizes, one SymbiYosys run per file in dv/formal
-PROOFS := cell_buffer rr_arbiter dispatch_matcher credit_return voq_manager voq_order credit_pair \
-          central_arbiter
+PROOFS := cell_buffer rr_arbiter dispatch_matcher dispatch_matcher_progress credit_return \
+          voq_manager voq_order credit_pair central_arbiter
 
 .PHONY: formal
 
