@@ -1,14 +1,13 @@
 # The sep tasks prove, unbounded, that a pointer set changes only at the edge
 # that ends phase 2 of its own matching or by a pointer write to it, that
 # phase 1 of slot s reads set s mod 2 and that both sets equal a reference
-# moved by the phase-2 grants. The prog tasks check that a VOQ eligible at
-# every phase 1 is not left undispatched by more than MissBound = 32
-# matchings in a row while the CM output arbiters run their round robin
-# against free requests of the other IM. They are bounded to 288 cycles
-# (36 slots), which covers a run of 33 misses from the first slot but not
-# the longer lead-ins after which abc pdr found longer runs with smaller
-# bounds, so a pass does not show that the bound holds. abc pdr did not
-# close them. CRRD-OG uses the CRRD matcher logic.
+# moved by the phase-2 grants. The prog tasks are bounded checks, not proofs:
+# they run 288 cycles (36 slots) with phase 2 modelled as the CM output
+# arbiters' round robin against free requests of the other IM, and look for a
+# VOQ eligible at every phase 1 that is left undispatched by more than
+# MissBound = 32 matchings in a row. Passing them does not show that any bound
+# holds. The proved phase-1 bound is in akm_dispatch_matcher_progress.sby.
+# CRRD-OG uses the CRRD matcher logic.
 [tasks]
 crrd_sep crrd sep
 cmsd_sep cmsd sep
