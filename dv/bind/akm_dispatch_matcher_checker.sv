@@ -404,63 +404,87 @@ module akm_dispatch_matcher_checker
   a_first_accept :
   assert property (slot_cycle == SlotCycleWidth'(1) |-> accept == first_accept);
 
-  // progress: a VOQ eligible at every phase-1 sample is dispatched within MissBound + 1
-  // matchings in a row. Link masking, pointer writes, a grant that answers no phase-1 match of
-  // its link and reset restart the count, and scheduler disable and resync freeze clear the
-  // eligibility.
-  localparam int MissBound = 2 * (2 * Links * (Queues - 1) + Links * Modules);
+  // Progress. While a VOQ is eligible at every phase 1 of one parity and is not matched, each
+  // matching of that parity that has any request of the IM granted moves a link pointer closer
+  // to it, so at most ParityBound such matchings pass. With every request granted it is matched
+  // within RunBound + 1 matchings. Link masking, pointer writes, a grant that answers no
+  // phase-1 match of its link and reset restart the counts.
+  localparam int ParityBound = Links * (Queues - 2) + 1;
+  localparam int RunBound = 2 * ParityBound;
 
   logic [Queues-1:0] waiting;
-  logic [Queues-1:0] dispatched;
+  logic [Queues-1:0] matched_last;
+  logic [Queues-1:0] missed;
   logic [Links-1:0] match_last;
   logic [Links-1:0][VoqWidth-1:0] match_voq_last;
   logic grants_answer_matches;
+  logic any_granted;
+  logic all_granted;
   logic links_steady;
-  int miss_count[Queues];
+  logic progress_restart;
+  int parity_count[2][Queues];
+  int run_count[Queues];
 
   always_comb begin
-    dispatched = '0;
     grants_answer_matches = 1'b1;
     for (int r = 0; r < Links; r++) begin
-      if (grant_ok[r] && int'(grant_voq[r]) < Queues) begin
-        dispatched[QueueIndexWidth'(grant_voq[r])] = 1'b1;
-      end
       if (grant_ok[r] && !(match_last[r] && grant_voq[r] == match_voq_last[r])) begin
         grants_answer_matches = 1'b0;
       end
     end
   end
 
+  assign missed           = waiting & ~matched_last;
+  assign any_granted      = (grant_ok != '0);
+  assign all_granted      = (grant_ok == match_last);
+  assign progress_restart = !links_steady || link_enable != '1 || !grants_answer_matches;
+
   always_ff @(posedge clk) begin
     if (rst || write_taken) begin
       waiting        <= '0;
+      matched_last   <= '0;
       match_last     <= '0;
       match_voq_last <= '0;
       links_steady   <= 1'b0;
-      for (int v = 0; v < Queues; v++) miss_count[v] <= 0;
+      for (int v = 0; v < Queues; v++) begin
+        parity_count[0][v] <= 0;
+        parity_count[1][v] <= 0;
+        run_count[v]       <= 0;
+      end
     end else if (slot_cycle == LastCycle) begin
       waiting        <= eligible;
+      matched_last   <= voq_matched;
       match_last     <= match_valid;
       match_voq_last <= match_voq;
       links_steady   <= (link_enable == '1);
       for (int v = 0; v < Queues; v++) begin
-        if (!waiting[v] || dispatched[v] || !links_steady || link_enable != '1
-            || !grants_answer_matches) begin
-          miss_count[v] <= 0;
-        end else begin
-          miss_count[v] <= miss_count[v] + 1;
+        if (progress_restart) begin
+          parity_count[0][v] <= 0;
+          parity_count[1][v] <= 0;
+        end else if (!missed[v]) begin
+          parity_count[!slot_parity][v] <= 0;
+        end else if (any_granted) begin
+          parity_count[!slot_parity][v] <= parity_count[!slot_parity][v] + 1;
         end
+
+        if (progress_restart || !missed[v] || !all_granted) run_count[v] <= 0;
+        else run_count[v] <= run_count[v] + 1;
       end
     end
   end
 
   for (genvar v = 0; v < Queues; v++) begin : g_progress
+    for (genvar set = 0; set < 2; set++) begin : g_set
+      a_progress_parity :
+      assert property (parity_count[set][v] <= ParityBound);
+    end
+
     a_progress :
-    assert property (miss_count[v] <= MissBound);
+    assert property (run_count[v] <= RunBound);
   end
 
   c_progress_miss :
-  cover property (miss_count[0] >= 2);
+  cover property (run_count[0] >= 2);
 
   // reported grants name distinct VOQs inside the IM
   for (genvar r = 0; r < Links; r++) begin : g_grant
