@@ -108,11 +108,11 @@ Not built or not run
   resynchronization it is bounded to 64 cycles, which hold one whole
   resynchronization of the port, so sequences of them are checked in
   simulation only. The cell buffer proofs cover cell ids and tags, not
-  beat data. The progress proof of the matcher is bounded to
-  288 cycles (36 slots), because ``abc pdr`` did not close it, and its bound
-  of 32 matchings at the proof size is neither derived nor shown to hold
-  (see Weaknesses).
-* The whole ``make formal`` target, which starts 46 tasks at once, has run
+  beat data. The progress of a waiting VOQ is proved for phase 1
+  only, at the proof size, with phase 2 free to refuse requests. The checks
+  of progress through a modelled phase 2 are bounded to 288 cycles (36
+  slots) and show no bound (see Weaknesses).
+* The whole ``make formal`` target, which starts 51 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.
@@ -160,11 +160,16 @@ Weaknesses
   the end of the array at ``N = M = K = 4`` although the selected source
   is always in range. The check of the CM has no such freedom.
 * No bound on how long a waiting VOQ can go without a regular grant is
-  known once phase 2 can be lost. At the proof size (two IMs, two links,
-  four VOQs per IM) with the other IM's requests chosen freely, a VOQ
-  eligible at every phase 1 was left without a grant for 21 matchings in a
-  row in both CRRD and CMSD, and longer lead-ins from reset gave longer
-  runs. The starvation watchdog is the only guard in the RTL.
+  known once phase 2 can be lost. The proved bound counts only matchings in
+  which some request of the IM is granted, and restarts when the VOQ itself
+  is matched and refused. A matching in which the CMs refuse every request
+  of the IM is not counted, and the CM's own bound needs the same request in
+  every phase 2 of one parity, which phase 1 does not guarantee after a
+  refusal. At the proof size (two IMs, two links, four VOQs per IM) with the
+  other IM's requests chosen freely, a VOQ eligible at every phase 1 was
+  left without a grant for 21 matchings in a row in both CRRD and CMSD, and
+  longer lead-ins from reset gave longer runs. The starvation watchdog is
+  the only guard in the RTL.
 * Three one-line changes of the matcher's generate loops build in the
   simulator but are refused by slang, so ``make lint`` catches them and no
   test does.

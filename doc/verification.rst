@@ -1856,27 +1856,43 @@ leaves a cover statement unreached.
        in a row, with no pointer write.
      - ``abc pdr``, unbounded
      - proved
+   * - ``akm_dispatch_matcher``, CRRD, CMSD and CRRD-OG (progress file,
+       tasks ``crrd_prove``, ``cmsd_prove``, ``og_prove``),
+       ``Modules = Ports = Links = 2``
+     - Phase-1 progress. Phase 2 grants any subset of the IM's matches of
+       the slot before. While a VOQ is eligible at every phase 1 of one
+       parity and is not matched, at most ``ParityBound`` =
+       ``Links`` × (``Queues`` - 2) + 1 matchings of that parity grant any
+       request of the IM (5 at this size). When every request of the IM is
+       granted, a VOQ eligible at every phase 1 misses at most
+       ``RunBound`` = 2 × ``ParityBound`` matchings in a row (10 at this
+       size). The derivation is given below, and its steps are asserted as
+       helper invariants.
+     - ``abc pdr``, unbounded
+     - proved
    * - ``akm_dispatch_matcher``, CRRD, CMSD and CRRD-OG (tasks
        ``crrd_prog``, ``cmsd_prog``, ``og_prog``),
        ``Modules = Ports = Links = 2``
-     - Progress through phase 2. A VOQ that is eligible through the whole
-       phase 1 of each matching is not left undispatched by more than
-       ``MissBound`` = 2 × (2 × ``Links`` × (``Queues`` - 1) + ``Links`` ×
-       ``Modules``) matchings in a row, 32 at this size. The phase-2 outcome
-       comes from a round-robin model of the CM output arbiters, described
-       below.
+     - Bounded check of progress through phase 2, not a proof. A VOQ that
+       is eligible through the whole phase 1 of each matching is not left
+       undispatched by more than ``MissBound`` = 32 matchings in a row,
+       with phase 2 taken from a round-robin model of the CM output
+       arbiters, described below.
      - ``abc bmc3``, bounded to 288 cycles (36 slots) from reset
-     - passed to depth 288, which does not show that the bound holds
-       (see below)
+     - passed to depth 288, which shows no bound (see below)
    * - ``akm_dispatch_matcher`` (tasks ``crrd_cover``, ``cmsd_cover``,
-       ``og_cover``, ``crrd_prog_cover``, ``cmsd_prog_cover``) and
+       ``og_cover``, ``crrd_prog_cover``, ``cmsd_prog_cover``, and
+       ``crrd_cover``, ``cmsd_cover`` of the progress file) and
        ``akm_central_arbiter`` (tasks ``crrd_cover``, ``og_cover``)
      - A pointer write is taken at a slot boundary, a write to the standby
        set is taken while grants arrive, and a set changes at a boundary.
        The watched VOQ loses phase 2, and is dispatched after two misses.
+       A second counted phase-1 miss in one parity, and a third miss in a
+       row with every request granted.
        The CM loses a request ``Modules`` - 1 times in a row and, in
        CRRD-OG, gives an open grant.
-     - ``smtbmc``, 40 cycles (48 for the progress covers)
+     - ``smtbmc``, 40 cycles (48 for ``crrd_prog_cover`` and
+       ``cmsd_prog_cover``)
      - reached
    * - ``akm_credit_return`` (tasks ``prove``, ``cover``), ``Modules = 2``,
        ``Ports = 1``, ``Links = 2``, no resynchronization
@@ -1928,44 +1944,78 @@ a grant for the same VOQ. The CRRD-OG build uses the CRRD matcher logic, and
 its open grants never reach ``grant_ok``, so ``og_sep`` and ``og_prog``
 check the same logic as the CRRD tasks under the CRRD-OG parameter.
 
-In the progress tasks the wrapper is IM 0 of every CM and models phase 2.
-For each link ``r`` and output ``j`` it keeps a round-robin pointer per
-matching parity, and each other IM presents a free request for any output
-on every link. At the end of phase 2 of a matching of parity ``p``, the
-request that this IM's phase-1 match on link ``r`` made for the OM of its
-VOQ wins when it is the first request at or after pointer ``p`` of
-``(r, j)``, and that pointer then moves one past the winner. ``grant_ok``
-and ``grant_voq`` are assumed to follow this model, so a lost phase 2 moves
-no matcher pointer. The CM progress tasks prove the round-robin rule on
-which the model rests. The tasks also assume that reset is applied once, no
-pointer request is made and no link is masked. A miss is a matching in which
-the watched VOQ was eligible through all of phase 1 and received no regular
-grant at the end of phase 2, whether it was not matched or lost.
+The progress file (``akm_dispatch_matcher_progress.sby``) proves a bound for
+phase 1 alone. Its wrapper drives the slot sample freely but holds it through
+each slot, as the port rule requires, and lets the iteration count and the
+watched VOQ ``v`` be any value. ``grant_ok`` at the end of each slot is any
+subset of the links matched in the slot before, with ``grant_voq`` the
+matched VOQ, so phase 2 may refuse any request. Reset is applied once, every
+link is enabled and no pointer request is made.
 
-No closed-form derivation of the progress bound is given. The argument that
-bounded the old tasks uses the distance d(r) of each link pointer to the
-watched VOQ v, and falls by at least 1 in every matching in which v is not
-matched. With phase-2 losses, a win also turns the CM pointer of its
-``(r, j)`` towards the other IM. At this size, where each CM round robin
-has width 2, the sum of 2 × d(r) over the links plus the number of CM
-pointers that point away from this IM still falls in every matching in
-which v is not matched, and it is at most 2 × ``Links`` ×
-(``Queues`` - 1) + ``Links`` × ``Modules``. A matching in which v is matched
-and then loses can raise that sum, because links that match after v may
-move past it, so the formula chosen for ``MissBound`` (twice that maximum,
-once per parity) is not proved by this argument. At this size it is checked
-only by the bounded tasks, and that check is weak. On copies of the wrapper
-with smaller bounds, ``abc bmc3`` found 12 misses in a row for CRRD within
-128 cycles (bound 11 fails at step 121, bound 20 passes to 200 cycles) and 21
-for CMSD (bound 20 fails at step 193, bound 30 passes to 272 cycles). With
-the separation assertions removed from the copy, ``abc pdr`` then found 13
-misses in a row for CRRD at step 481 (bound 12) and 21 at step 281 (bound
-20). Longer runs from reset set up the CM pointers and link pointers for
-longer runs of misses, so a bounded task that passes 288 cycles does not
-show that 32 holds, and it is not known whether any bound holds at this size
-under free requests of the other IM. ``abc pdr`` on the CRRD task with bound
-32 was stopped unfinished after 15 minutes in one run and after 36 minutes
-in another.
+The bound follows from a distance per link. For one pointer set and link
+``r``, ``d(r)`` counts the arbiter steps from the pointers of ``r`` to
+``v``. In CRRD it is (``v`` - P_L(i,r)) mod ``Q``. In CMSD, for
+``v`` = VOQ(i,j,h), it is ``K`` × ((``h`` - P_SL(i,j,r)) mod ``N``) +
+((``j`` - P_ML(i,r)) mod ``K``). A link with ``d(r)`` = 0 grants ``v`` in
+iteration 0, and a granted VOQ always accepts, so in a matching that misses
+``v`` every distance is at least 1. As long as ``v`` is available, every
+grant of a link goes to a VOQ ahead of ``v`` in its round robin. A regular
+grant of such a match therefore lowers the distance of its link by at least
+1. In CMSD a match inside G(i,j) sets the master term to its largest value
+but lowers the slave term, which counts ``K`` times. Links without a regular
+grant keep their pointers. The sum of the distances is at most ``M`` ×
+(``Q`` - 1) and at least ``M`` at every miss, so at most
+``M`` × (``Q`` - 2) + 1 matchings of one parity can miss ``v`` while some
+request of the IM is granted. When every request is granted each miss is
+such a matching, because iteration 0 always matches a link while ``v`` is
+eligible, and the two parities alternate, which gives ``RunBound``. With
+``N``, ``M`` and ``K`` all 3, 4 or 8, ``ParityBound`` is 22, 57 or 497 and
+``RunBound`` is 44, 114 or 994.
+
+The wrapper counts the misses at the edge that moves the pointers of their
+matching, so a count and its set change together, and asserts the steps of
+the derivation as helper invariants: every distance is at least 1 and every
+match lowers its link's distance at a miss, both in cycle 7 of the matching
+and through the slot of its phase 2, the count of each parity plus the
+amount by which the sum of its distances exceeds ``Links`` - 1 stays within
+``ParityBound``, and the run count is at most the sum of the two parity
+counts. ``ParityBound`` is tight
+at this size. On copies of the file with ``ParityBound`` = 4, ``abc pdr``
+found a counterexample at step 137 for CRRD and at step 169 for CMSD.
+``RunBound`` is not tight. The longest run with every request granted is 6
+for CRRD and 8 for CMSD. On copies of the file ``abc pdr`` proved
+``RunBound`` = 6 for CRRD and 8 for CMSD, and refuted 5 (step 113) and 7
+(step 169).
+
+A matching that refuses every request of the IM leaves its set unchanged and
+is not counted, and a matching in which ``v`` is matched but refused
+restarts the count, because links matched in later iterations may have moved
+past ``v``. The CM progress tasks bound the losses of a request that one IM
+presents for one output in every phase 2 of one parity. A refused matching
+can change the requests that the IM presents at the next matching of that
+parity, so that premise does not follow from phase 1, and the two proofs are
+not combined. No bound is proved on the matchings that a VOQ can wait when
+the CMs refuse requests.
+
+The ``prog`` tasks of the matcher file are bounded checks with phase 2 taken
+from a model. The wrapper is IM 0 of every CM. For each link ``r`` and output
+``j`` it keeps a round-robin pointer per matching parity, and each other IM
+presents a free request for any output on every link. At the end of phase 2
+of a matching of parity ``p``, the request that this IM's phase-1 match on
+link ``r`` made for the OM of its VOQ wins when it is the first request at
+or after pointer ``p`` of ``(r, j)``, and that pointer then moves one past
+the winner. ``grant_ok`` and ``grant_voq`` are assumed to follow this model.
+The tasks also assume that reset is applied once, no pointer request is
+made and no link is masked. A miss is a matching in which the watched VOQ
+was eligible through all of phase 1 and received no regular grant at the
+end of phase 2, whether it was not matched or lost. Their ``MissBound`` of
+32 is not derived. On copies of the wrapper with smaller bounds,
+``abc bmc3`` found 12 misses in a row for CRRD within 128 cycles and 21 for
+CMSD within 200, and ``abc pdr``, with the separation assertions also removed,
+found 13 for CRRD at step 481 and 21 for CMSD at step 281. Longer lead-ins
+from reset set up longer runs, so passing 288 cycles does not show that 32
+holds, and ``abc pdr`` with bound 32 was stopped unfinished after 15 and
+after 36 minutes.
 
 The CM wrapper drives one arbiter with three IMs. The CMSD build uses the
 CRRD arbiter logic, because the scheme only adds open grants there, so the
@@ -1998,12 +2048,12 @@ invariant only. The resynchronization is left out, and the invariant does
 not hold during one.
 
 Each proof was shown to fail on a copy of the tree with one line of the RTL
-changed. For the progress tasks the separation assertions were also removed
-from the copy of the wrapper, so that the progress assertion alone had to
-catch the change. For the k-induction tasks of the cell buffer and the
-credit pair the steps below come from a bounded run (``abc bmc3``) of the
-same wrapper on the copy, since the proof task itself then fails in its
-induction step without a trace from reset.
+changed. For the bounded progress tasks of the matcher file the separation
+assertions were also removed from the copy of the wrapper, so that the
+progress assertion alone had to catch the change. For the k-induction
+tasks of the cell buffer and the credit pair the steps below come from a
+bounded run (``abc bmc3``) of the same wrapper on the copy, since the proof
+task itself then fails in its induction step without a trace from reset.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -2054,6 +2104,16 @@ induction step without a trace from reset.
    * - ``cmsd_prog``
      - the slave pointer stays on the granted member
      - the miss count passes 32, step 273
+   * - progress ``crrd_prove``
+     - the link pointer moves to the granted VOQ, not one past it
+     - the parity count plus the distances passes ``ParityBound``, step 17.
+       With the helper invariants removed from the copy of the wrapper, the
+       parity count passes 5 and the run count passes 10, step 137
+   * - progress ``cmsd_prove``
+     - the slave pointer stays on the granted member
+     - the parity count plus the distances passes ``ParityBound``, step 17.
+       With the helper invariants removed, the parity count passes 5, step
+       185
    * - ``central_arbiter`` ``crrd_sep``
      - the standby P_C set takes the active set at the boundary, not the
        moved one
@@ -2113,28 +2173,33 @@ own copy of both sets (``a_phase1_set``, ``a_link_pointer_moves``,
 through every edge except the one that ends phase 2 of its own matching or
 a taken write to it (``a_idle_set_holds``), the iteration-0 grant and accept
 on the set of the slot (``a_first_grant``, ``a_first_accept``), and the
-progress bound for every VOQ (``a_progress``). ``a_progress`` counts, per
-VOQ, the matchings in a row in which the VOQ was eligible at the phase-1
-sample and got no regular grant, and asserts that the count never passes
-``MissBound``, the formula of the progress tasks (32 at the proof size, 272
-at ``N = M = K = 4`` and 2,144 at 8). The count restarts on reset, a taken
-pointer write, a slot in which a link is masked or was masked in the slot
-before, and a grant that answers no phase-1 match of its link (which the
-unit testbench drives on purpose). Scheduler disable and resync freeze clear
-the eligibility, so they restart it too. ``akm_central_arbiter_checker``
-asserts the same separation for P_C (``a_pointer_follows_grants``,
-``a_idle_set_holds``), the grants against its own round-robin reference
-(``a_grant_matches_reference``), and that a request of one IM for one output
-loses at most ``Modules`` - 1 phase-2 rounds of one parity in a row
-(``a_persistent_request_wins``). That count restarts when the IM presents
-no such request, and on masking, a taken pointer write and reset.
-``akm_credit_return_checker`` counts the freed and lost cells
-of each pair as owed until a credit message carries them, folds them into
-the reply at a snapshot, and asserts that the count equals the pending
-credits plus the message on the bus (``a_credits_owed``) and that the pair
-occupancy follows arrivals and frees (``a_occupancy_model``). The whole
-credit invariant, with the IM side, is asserted by the fabric checker and by
-``akm_credit_pair_checker`` (see Cell buffer and credit pair proofs).
+phase-1 progress bounds for every VOQ (``a_progress_parity``,
+``a_progress``). Per VOQ and parity, ``a_progress_parity`` counts the
+matchings in which the VOQ was eligible at the phase-1 sample, was not
+matched, and some request of the IM got a regular grant, restarts the count
+when the VOQ is matched or not eligible in a matching of that parity, and
+asserts that the count never passes ``ParityBound``. ``a_progress`` counts
+the matchings in a row in which the VOQ was eligible, not matched and every
+request of the IM was granted, and asserts that the count never passes
+``RunBound``. Both bounds are those of the progress proof (22 and 44 at
+``N = M = K = 3``, 57 and 114 at 4, 497 and 994 at 8). Every count restarts
+on reset, a taken pointer write, a slot in which a link is masked or was
+masked in the slot before, and a grant that answers no phase-1 match of its
+link (which the unit testbench drives on purpose). Scheduler disable and
+resync freeze clear the eligibility, so they restart it too.
+``akm_central_arbiter_checker`` asserts the same separation for P_C
+(``a_pointer_follows_grants``, ``a_idle_set_holds``), the grants against its
+own round-robin reference (``a_grant_matches_reference``), and that a
+request of one IM for one output loses at most ``Modules`` - 1 phase-2
+rounds of one parity in a row (``a_persistent_request_wins``). That count
+restarts when the IM presents no such request, and on masking, a taken
+pointer write and reset. ``akm_credit_return_checker`` counts the freed and
+lost cells of each pair as owed until a credit message carries them, folds
+them into the reply at a snapshot, and asserts that the count equals the
+pending credits plus the message on the bus (``a_credits_owed``) and that
+the pair occupancy follows arrivals and frees (``a_occupancy_model``). The
+whole credit invariant, with the IM side, is asserted by the fabric checker
+and by ``akm_credit_pair_checker`` (see Cell buffer and credit pair proofs).
 ``akm_voq_manager_checker`` counts admissions and reads per VOQ and asserts
 that every read request finds an admitted cell not yet read
 (``a_read_has_cell``).
@@ -2157,7 +2222,7 @@ started, ``a_credits_owed`` fired in ``fault_resync_race`` when pending
 credits were cleared on a send, and ``a_read_has_cell`` fired in
 ``top_single_4`` when eligibility ignored the cells in flight.
 
-With ``a_idle_set_holds``, ``a_persistent_request_wins`` and the
+With ``a_idle_set_holds``, ``a_persistent_request_wins`` and the earlier
 phase-2 form of ``a_progress``, the 30 rows of the ``matcher`` group,
 ``top_single_4``, ``top_uniform_crrd``, ``top_uniform_cmsd``,
 ``top_uniform_crrd_og``, ``top_reset``, ``top_registers_crrd``,
@@ -2166,6 +2231,13 @@ the six worked-example rows (``ex_``) passed. On a copy of the checkers, ``a_pro
 ``a_persistent_request_wins`` with a bound of 1 loss both fired in
 ``top_uniform_crrd``. Of the 64-port rows only ``top_single_8`` was run
 with these assertions, and it passed.
+
+With the phase-1 forms of ``a_progress_parity`` and ``a_progress``, the 30
+rows of the ``matcher`` group, ``top_uniform_crrd``, ``top_uniform_cmsd``
+and ``top_uniform_crrd_og`` passed. On a copy of the checker with both
+bounds set to 1, both assertions fired in ``matcher_crrd_random``,
+``matcher_cmsd_random`` and ``top_uniform_crrd``. No 64-port row was run
+with them.
 
 .. list-table:: Run time of each task in two runs on 8 cores shared with other jobs, at most two tasks at a time
    :header-rows: 1
@@ -2184,6 +2256,14 @@ with these assertions, and it passed.
      - 59 s to 5 min 27 s each
    * - ``dispatch_matcher`` covers (5 tasks)
      - 5 to 36 s each
+   * - ``dispatch_matcher_progress`` ``crrd_prove``
+     - 19 s and 89 s
+   * - ``dispatch_matcher_progress`` ``cmsd_prove``
+     - 62 s and 2 min 35 s
+   * - ``dispatch_matcher_progress`` ``og_prove``
+     - 69 s (one run)
+   * - ``dispatch_matcher_progress`` ``crrd_cover``, ``cmsd_cover``
+     - about 4 s each (one run)
    * - ``central_arbiter`` ``crrd_sep``, ``og_sep``
      - 109 s to 2 min 52 s each
    * - ``central_arbiter`` ``crrd_prog``, ``og_prog``
@@ -2216,15 +2296,16 @@ with these assertions, and it passed.
        time)
 
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
-target should take about as long as its longest task (``crrd_og_bmc`` of
-the VOQ manager or ``crrd_og_cover`` of the credit pair) when cores are
-free. The whole target, which starts 46 tasks at once, was not run. Every
-file was run with at most two tasks at a time, and every task passed. After
-the spacing of resynchronizations was added, only ``crrd_resync`` and the
-three prove tasks of the credit pair were run again.
-The tasks of the dispatch matcher and the CM arbiter were timed with a load
-average of 50 to 70 on the 8 cores, so their times are several times their
-processor time.
+target should take about as long as its longest task (``crrd_og_bmc`` of the
+VOQ manager or ``crrd_og_cover`` of the credit pair) when cores are free.
+The whole target, which starts 51 tasks at once, was not run. Every file was
+run with at most two tasks at a time, and every task passed. After the
+spacing of resynchronizations was added, only ``crrd_resync`` and the three
+prove tasks of the credit pair were run again. The tasks of the dispatch
+matcher and the CM arbiter were timed with a load average of 50 to 70 on the
+8 cores, so their times are several times their processor time. When the
+progress file was added, it and the matcher file were run again, one task of
+each at a time, with a load average of about 35, and every task passed.
 
 The credit invariant across a resynchronization is checked only to 64
 cycles, which hold one whole resynchronization of the port (see Cell buffer
