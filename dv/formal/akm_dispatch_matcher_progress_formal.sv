@@ -80,6 +80,7 @@ module akm_dispatch_matcher_progress_formal
     else begin
       assume (!rst);
       assume (watched_voq == watched_start);
+      assume (int'(watched_voq) < Queues);
     end
   end
 
@@ -163,34 +164,67 @@ module akm_dispatch_matcher_progress_formal
 
   // Distance of one link to the watched VOQ in arbiter steps, from its pointers or from the
   // pointers that a grant of the given VOQ would leave. In CMSD the slave distance in the
-  // watched group ranks above the master distance.
-  function automatic int distance(input int link_pointer, input int slave_pointer);
-    int group;
-    int member;
+  // watched group ranks above the master distance. The group and member of a VOQ are found by
+  // comparison, to keep dividers out of the proof.
+  function automatic int steps(input int from, input int to, input int width);
+    return (to >= from) ? to - from : to + width - from;
+  endfunction
 
-    group  = int'(watched_voq) % Modules;
-    member = int'(watched_voq) / Modules;
-    if (MasterSlave) begin
-      return ((member + Ports - slave_pointer) % Ports) * Modules
-          + (group + Modules - link_pointer) % Modules;
+  function automatic int advance(input int value, input int width);
+    return (value + 1 == width) ? 0 : value + 1;
+  endfunction
+
+  function automatic int group_of(input int voq);
+    int found;
+
+    found = 0;
+    for (int member = 0; member < Ports; member++) begin
+      for (int group = 0; group < Modules; group++) begin
+        if (voq == member * Modules + group) found = group;
+      end
     end
-    return (int'(watched_voq) + Queues - link_pointer) % Queues;
+    return found;
+  endfunction
+
+  function automatic int member_of(input int voq);
+    int found;
+
+    found = 0;
+    for (int member = 0; member < Ports; member++) begin
+      for (int group = 0; group < Modules; group++) begin
+        if (voq == member * Modules + group) found = member;
+      end
+    end
+    return found;
+  endfunction
+
+  int watched_group;
+  int watched_member;
+
+  assign watched_group  = group_of(int'(watched_voq));
+  assign watched_member = member_of(int'(watched_voq));
+
+  function automatic int distance(input int link_pointer, input int slave_pointer);
+    if (MasterSlave) begin
+      return steps(slave_pointer, watched_member, Ports) * Modules
+          + steps(link_pointer, watched_group, Modules);
+    end
+    return steps(link_pointer, int'(watched_voq), Queues);
   endfunction
 
   function automatic int distance_now(input int set, input int link);
-    return distance(int'(link_set[set][link]),
-                    int'(slave_set[set][int'(watched_voq)%Modules][link]));
+    return distance(int'(link_set[set][link]), int'(slave_set[set][watched_group][link]));
   endfunction
 
   function automatic int distance_after(input int set, input int link, input int voq);
     int slave_pointer;
 
     if (MasterSlave) begin
-      slave_pointer = int'(slave_set[set][int'(watched_voq)%Modules][link]);
-      if (voq % Modules == int'(watched_voq) % Modules) slave_pointer = (voq / Modules + 1) % Ports;
-      return distance((voq % Modules + 1) % Modules, slave_pointer);
+      slave_pointer = int'(slave_set[set][watched_group][link]);
+      if (group_of(voq) == watched_group) slave_pointer = advance(member_of(voq), Ports);
+      return distance(advance(group_of(voq), Modules), slave_pointer);
     end
-    return distance((voq + 1) % Queues, 0);
+    return distance(advance(voq, Queues), 0);
   endfunction
 
   int potential[2];
