@@ -2106,7 +2106,7 @@ task itself then fails in its induction step without a trace from reset.
      - the miss count passes 32, step 273
    * - progress ``crrd_prove``
      - the link pointer moves to the granted VOQ, not one past it
-     - the parity count plus the distances passes ``ParityBound``, step 17.
+     - the parity count plus the distances passes ``ParityBound``, step 33.
        With the helper invariants removed from the copy of the wrapper, the
        parity count passes 5 and the run count passes 10, step 137
    * - progress ``cmsd_prove``
@@ -2257,13 +2257,14 @@ with them.
    * - ``dispatch_matcher`` covers (5 tasks)
      - 5 to 36 s each
    * - ``dispatch_matcher_progress`` ``crrd_prove``
-     - 19 s and 89 s
+     - 19 to 89 s in three runs
    * - ``dispatch_matcher_progress`` ``cmsd_prove``
-     - 62 s and 2 min 35 s
+     - 62 s to 3 min 45 s in three runs (at most 3 min 15 s of processor
+       time)
    * - ``dispatch_matcher_progress`` ``og_prove``
-     - 69 s (one run)
+     - 63 and 69 s in two runs
    * - ``dispatch_matcher_progress`` ``crrd_cover``, ``cmsd_cover``
-     - about 4 s each (one run)
+     - 3 to 4 s each in two runs
    * - ``central_arbiter`` ``crrd_sep``, ``og_sep``
      - 109 s to 2 min 52 s each
    * - ``central_arbiter`` ``crrd_prog``, ``og_prog``
@@ -2304,8 +2305,9 @@ spacing of resynchronizations was added, only ``crrd_resync`` and the three
 prove tasks of the credit pair were run again. The tasks of the dispatch
 matcher and the CM arbiter were timed with a load average of 50 to 70 on the
 8 cores, so their times are several times their processor time. When the
-progress file was added, it and the matcher file were run again, one task of
-each at a time, with a load average of about 35, and every task passed.
+progress file was added, it, the matcher file and the CM arbiter file were
+run again, at most two tasks at a time, with a load average of about 35, and
+every task passed.
 
 The credit invariant across a resynchronization is checked only to 64
 cycles, which hold one whole resynchronization of the port (see Cell buffer
