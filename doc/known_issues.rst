@@ -108,10 +108,11 @@ Not built or not run
   resynchronization it is bounded to 64 cycles, which hold one whole
   resynchronization of the port, so sequences of them are checked in
   simulation only. The cell buffer proofs cover cell ids and tags, not
-  beat data. The progress of a waiting VOQ is proved for phase 1
-  only, at the proof size, with phase 2 free to refuse requests. The checks
-  of progress through a modelled phase 2 are bounded to 288 cycles (36
-  slots) and show no bound (see Weaknesses).
+  beat data. The progress of a waiting VOQ is proved for phase 1 only,
+  with phase 2 free to refuse requests, and only at two modules, ports and
+  links (at three the CRRD proof was undecided after 15 minutes). The
+  checks of progress through a modelled phase 2 are bounded to 288 cycles
+  (36 slots) and show no bound (see Weaknesses).
 * The whole ``make formal`` target, which starts 51 tasks at once, has run
   only as part of ``make ci``. Each of its files was also run alone.
 * ``make model`` checks the credit protocol without the snapshot cycle inside

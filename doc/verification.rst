@@ -1985,7 +1985,10 @@ found a counterexample at step 137 for CRRD and at step 169 for CMSD.
 ``RunBound`` is not tight. The longest run with every request granted is 6
 for CRRD and 8 for CMSD. On copies of the file ``abc pdr`` proved
 ``RunBound`` = 6 for CRRD and 8 for CMSD, and refuted 5 (step 113) and 7
-(step 169).
+(step 169). With ``Modules``, ``Ports`` and ``Links`` all 3 the CRRD task,
+run on a copy of the file, was undecided when its 15-minute limit stopped
+it, and CMSD was not run at that size, so the bound is proved at size 2
+only.
 
 A matching that refuses every request of the IM leaves its set unchanged and
 is not counted, and a matching in which ``v`` is matched but refused
