@@ -6,6 +6,9 @@ module akm_voq_order_formal
     parameter  int Links          = 2,
     parameter  int Scheme         = 0,
     parameter  int BufferCapacity = 4,
+    parameter  int SlotAdmissions = 0,
+    parameter  bit CreditTraffic  = 1'b1,
+    parameter  bit CheckReads     = 1'b0,
     localparam int Queues         = Modules * Ports
 ) (
     input logic                                          clk,
@@ -158,6 +161,17 @@ module akm_voq_order_formal
     end
   end
 
+  // Credit traffic covers credit messages, replies and resync requests.
+  // Without it no VOQ is frozen. A VOQ takes at most one credit per slot, so
+  // in 6 slots it keeps 2 of its 8 and a credit message could not change its
+  // eligibility.
+  always_comb begin
+    if (!CreditTraffic) begin
+      for (int q = 0; q < Queues; q++) assume (!credit_message[q].valid);
+      assume (!ctrl.resync_update);
+    end
+  end
+
   // ingress decisions and the marks of the cells in staging
   logic [Ports-1:0] store_first;
   logic [Ports-1:0] store_other;
@@ -184,6 +198,22 @@ module akm_voq_order_formal
     always_ff @(posedge clk) begin
       if (rst) staged_mark[p] <= '0;
       else if (store_first[p]) staged_mark[p][target_slot[p]] <= input_mark[p];
+    end
+  end
+
+  // a limit of 0 leaves admissions free
+  localparam int AdmissionCountWidth = PortWidth + 2;
+
+  logic [AdmissionCountWidth-1:0] slot_admissions;
+
+  always_ff @(posedge clk) begin
+    if (rst || slot_cycle == SlotCycleWidth'(LastSlotCycle)) slot_admissions <= '0;
+    else slot_admissions <= slot_admissions + AdmissionCountWidth'($countones(admit_fire));
+  end
+
+  always_comb begin
+    if (SlotAdmissions > 0) begin
+      assume (int'(slot_admissions) + $countones(admit_fire) <= SlotAdmissions);
     end
   end
 
@@ -341,6 +371,50 @@ module akm_voq_order_formal
         if (state[m] inside {MarkRead, MarkDone}) assert (!read_now[m]);
         if (state[m] inside {MarkQueued, MarkRead}) begin
           assert (!(alloc_ok && alloc_cell == mark_cell[m]));
+        end
+      end
+    end
+  end
+
+  // Every read request of a link reader names a VOQ that holds an admitted
+  // cell not yet read. A scheme fault that dispatches the wrong VOQ keeps the
+  // buffer order, so it shows here as a read of a VOQ with no cell.
+  localparam int UnreadWidth = $clog2(BufferCapacity + 1) + 1;
+  localparam int QueueIndexWidth = $clog2(Queues);
+
+  logic [Links-1:0] read_request;
+  logic [Links-1:0][VoqWidth-1:0] request_queue;
+  logic [Queues-1:0][UnreadWidth-1:0] admitted_unread;
+
+  for (genvar r = 0; r < Links; r++) begin : g_reader
+    assign read_request[r]  = dut.read_port[r].request;
+    assign request_queue[r] = dut.read_port[r].queue;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < Queues; v++) begin
+      if (rst) begin
+        admitted_unread[v] <= '0;
+      end else begin
+        logic [UnreadWidth-1:0] count;
+        count = admitted_unread[v];
+        for (int p = 0; p < Ports; p++) begin
+          if (admit_fire[p] && int'(candidate_voq[p]) == v) count = count + 1'b1;
+        end
+        for (int r = 0; r < Links; r++) begin
+          if (read_request[r] && int'(request_queue[r]) == v) count = count - 1'b1;
+        end
+        admitted_unread[v] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    if (CheckReads && reset_seen && !rst) begin
+      for (int r = 0; r < Links; r++) begin
+        if (read_request[r]) begin
+          assert (int'(request_queue[r]) < Queues);
+          assert (admitted_unread[QueueIndexWidth'(request_queue[r])] != '0);
         end
       end
     end
