@@ -4,12 +4,12 @@
 # module at two modules, ports and links with a 4-cell buffer, assume that
 # and the allocation of the written cell, and prove that each marked cell is
 # read once, from its VOQ, after the marked cell that entered the VOQ before
-# it. They are bounded to 48 cycles (6 slots) from reset. The CMSD and
-# CRRD-OG tasks admit at most one cell per slot and take no credit traffic,
-# which keeps them inside the time limit, and also assert that every read
-# request names a VOQ that holds an admitted cell. The cover task reaches
-# the second read at step 42. The CRC and header parity outcomes are cut to
-# free values.
+# it. They are bounded to 48 cycles (6 slots) from reset. To stay inside the
+# time limit the CMSD and CRRD-OG tasks take no credit traffic, and the
+# CRRD-OG task admits at most one cell per slot. Both also assert that every
+# read request names a VOQ that holds an admitted cell. The cover task
+# reaches the second read at step 42. The CRC and header parity outcomes are
+# cut to free values.
 [tasks]
 port0_entry entry port0
 port1_entry entry port1
@@ -41,7 +41,7 @@ port1: read_slang -D FORMAL -G PortIndex=1 --top akm_voq_order_entry_formal akm_
 entry: prep -top akm_voq_order_entry_formal
 entry_cover: prep -top akm_voq_order_entry_formal
 crrd: read_slang -D FORMAL -G Scheme=0 --top akm_voq_order_formal akm_pkg.sv akm_crc32_pkg.sv akm_secded_pkg.sv akm_link_if.sv akm_sched_if.sv akm_notice_if.sv akm_credit_if.sv akm_event_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_buf_wr_if.sv akm_buf_rd_if.sv akm_buf_status_if.sv akm_admit_if.sv akm_match_if.sv akm_reset_stage.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_reg_fanout.sv akm_port_counters.sv akm_sram_sp.sv akm_regfile.sv akm_secded_enc.sv akm_secded_dec.sv akm_cell_buffer_free_list.sv akm_cell_buffer_lists.sv akm_cell_buffer_monitor.sv akm_cell_buffer_read_stage.sv akm_cell_buffer.sv akm_ingress_port.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_input_module.sv akm_event_merge.sv akm_voq_order_formal.sv
-cmsd: read_slang -D FORMAL -G Scheme=1 -G SlotAdmissions=1 -G CreditTraffic=0 -G CheckReads=1 --top akm_voq_order_formal akm_pkg.sv akm_crc32_pkg.sv akm_secded_pkg.sv akm_link_if.sv akm_sched_if.sv akm_notice_if.sv akm_credit_if.sv akm_event_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_buf_wr_if.sv akm_buf_rd_if.sv akm_buf_status_if.sv akm_admit_if.sv akm_match_if.sv akm_reset_stage.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_reg_fanout.sv akm_port_counters.sv akm_sram_sp.sv akm_regfile.sv akm_secded_enc.sv akm_secded_dec.sv akm_cell_buffer_free_list.sv akm_cell_buffer_lists.sv akm_cell_buffer_monitor.sv akm_cell_buffer_read_stage.sv akm_cell_buffer.sv akm_ingress_port.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_input_module.sv akm_event_merge.sv akm_voq_order_formal.sv
+cmsd: read_slang -D FORMAL -G Scheme=1 -G CreditTraffic=0 -G CheckReads=1 --top akm_voq_order_formal akm_pkg.sv akm_crc32_pkg.sv akm_secded_pkg.sv akm_link_if.sv akm_sched_if.sv akm_notice_if.sv akm_credit_if.sv akm_event_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_buf_wr_if.sv akm_buf_rd_if.sv akm_buf_status_if.sv akm_admit_if.sv akm_match_if.sv akm_reset_stage.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_reg_fanout.sv akm_port_counters.sv akm_sram_sp.sv akm_regfile.sv akm_secded_enc.sv akm_secded_dec.sv akm_cell_buffer_free_list.sv akm_cell_buffer_lists.sv akm_cell_buffer_monitor.sv akm_cell_buffer_read_stage.sv akm_cell_buffer.sv akm_ingress_port.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_input_module.sv akm_event_merge.sv akm_voq_order_formal.sv
 og: read_slang -D FORMAL -G Scheme=2 -G SlotAdmissions=1 -G CreditTraffic=0 -G CheckReads=1 --top akm_voq_order_formal akm_pkg.sv akm_crc32_pkg.sv akm_secded_pkg.sv akm_link_if.sv akm_sched_if.sv akm_notice_if.sv akm_credit_if.sv akm_event_if.sv akm_ctrl_if.sv akm_reg_if.sv akm_buf_wr_if.sv akm_buf_rd_if.sv akm_buf_status_if.sv akm_admit_if.sv akm_match_if.sv akm_reset_stage.sv akm_slot_timer.sv akm_rr_arbiter.sv akm_reg_fanout.sv akm_port_counters.sv akm_sram_sp.sv akm_regfile.sv akm_secded_enc.sv akm_secded_dec.sv akm_cell_buffer_free_list.sv akm_cell_buffer_lists.sv akm_cell_buffer_monitor.sv akm_cell_buffer_read_stage.sv akm_cell_buffer.sv akm_ingress_port.sv akm_voq_phase2.sv akm_voq_open_grant.sv akm_voq_resync.sv akm_voq_watchdog.sv akm_voq_event_class.sv akm_voq_events.sv akm_voq_manager.sv akm_matcher_pointers.sv akm_matcher_crrd_grant.sv akm_matcher_cmsd_grant.sv akm_dispatch_matcher.sv akm_input_module.sv akm_event_merge.sv akm_voq_order_formal.sv
 crrd: prep -top akm_voq_order_formal
 cmsd: prep -top akm_voq_order_formal
