@@ -98,11 +98,15 @@ Not built or not run
   ``make ci``.
 * The proof that the VOQ manager never reads an empty VOQ is bounded (48
   cycles). Per-VOQ order from admission to the read by the link reader is
-  bounded to 48 cycles at one CRRD input module, with the CRC outcome free,
-  reset only at the start and no register requests. It assumes the
-  allocation of the written cell and does not cover the data path to the
-  link or the loss of the last cell of a VOQ. Its CRRD-OG form timed out
-  after 43 cycles and is not in the target, and CMSD is not run. The credit
+  bounded to 48 cycles at one input module of each scheme, with the CRC
+  outcome free, reset only at the start and no register requests. It
+  assumes the allocation of the written cell and does not cover the data
+  path to the link or the loss of the last cell of a VOQ. The CMSD and
+  CRRD-OG tasks reach that depth within the time limit only without credit
+  messages or resynchronization, so in those schemes a freeze of the VOQ is
+  checked in simulation only. The CRRD-OG task also admits at most one
+  cell per slot, and with that limit it does not catch the planted buffer
+  queue change that the CRRD and CMSD tasks catch. The credit
   invariant of one pair is proved without resynchronization and with the
   links, central modules and egress port abstracted. With
   resynchronization it is bounded to 64 cycles, which hold one whole

@@ -2088,6 +2088,23 @@ induction step without a trace from reset.
      - an enqueue to a non-empty buffer queue also replaces its head
      - a marked cell read while the one that entered first is queued,
        step 34
+   * - ``voq_order`` ``cmsd_order``
+     - the CMSD grant step records VOQ(i,j,h) as index j·n + h instead of
+       h·k + j (``grant_index`` in ``akm_matcher_cmsd_grant``)
+     - a read request for a VOQ without an admitted cell not yet read,
+       step 34
+   * - ``voq_order`` ``og_order``
+     - an open grant dispatches VOQ h + j instead of h·k + j (``link_voq``
+       in ``akm_voq_open_grant``)
+     - a read request for a VOQ without an admitted cell not yet read,
+       step 34
+   * - ``voq_order`` ``cmsd_order``
+     - the buffer queue change of ``crrd_order``
+     - a marked cell read while the one that entered first is queued,
+       step 34
+   * - ``voq_order`` ``og_order``
+     - the buffer queue change of ``crrd_order``
+     - not caught, passed to depth 48 (see Per-VOQ order proof)
 
 At width 64, yices returned a counterexample to the arbiter proof that cannot
 occur: in its own trace the carry-chain reference grants two bits (request
@@ -2214,14 +2231,25 @@ with these assertions, and it passed.
    * - ``voq_order`` ``crrd_cover``
      - 8 min 34 s and 9 min 59 s (5 min 28 s and 5 min 46 s of processor
        time)
+   * - ``voq_order`` ``cmsd_order``
+     - 14 min 10 s (7 min 2 s of processor time), with a load average near
+       20. With the admission limit of ``og_order`` it took 4 min 23 s
+       (2 min 58 s).
+   * - ``voq_order`` ``og_order``
+     - 9 min 10 s (6 min 53 s of processor time), with a load average
+       between 20 and 30, on a copy of the file with a time limit of
+       2,400 s and otherwise the same task
 
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
-target should take about as long as its longest task (``crrd_og_bmc`` of
-the VOQ manager or ``crrd_og_cover`` of the credit pair) when cores are
-free. The whole target, which starts 46 tasks at once, was not run. Every
-file was run with at most two tasks at a time, and every task passed. After
-the spacing of resynchronizations was added, only ``crrd_resync`` and the
-three prove tasks of the credit pair were run again.
+target should take about as long as its longest tasks (``cmsd_order`` and
+``og_order`` of the order proof, about 7 minutes of processor time each)
+when cores are free. The whole target, which starts 48 tasks at once, was
+not run. Every file was run with at most two tasks at a time, and every
+task passed. After the spacing of resynchronizations was added, only
+``crrd_resync`` and the three prove tasks of the credit pair were run again.
+After ``cmsd_order`` and ``og_order`` were added, the other tasks of the
+order proof were not run again. The wrapper parameters that those two tasks
+set leave the other tasks' assumptions and assertions as they were.
 The tasks of the dispatch matcher and the CM arbiter were timed with a load
 average of 50 to 70 on the 8 cores, so their times are several times their
 processor time.
@@ -2280,6 +2308,14 @@ compute that cycle themselves.
        next allocation it is not read.
      - ``abc bmc3``, 48 cycles (6 slots) from reset
      - passed to depth 48
+   * - ``cmsd_order``, ``og_order``: the input module with CMSD and with
+       CRRD-OG, no credit messages, replies or resync requests, and for
+       CRRD-OG at most one cell admitted per slot
+     - The properties of ``crrd_order``. Every read request of a link
+       reader also names a VOQ of the module that holds a cell admitted and
+       not yet read.
+     - ``abc bmc3``, 48 cycles (6 slots) from reset
+     - passed to depth 48
    * - ``port1_cover``, ``crrd_cover``
      - A marked cell is written after the other was written. The second
        marked cell is read after the first, and the first is read after the
@@ -2313,10 +2349,43 @@ written cell reached only 43 cycles in 8.5 minutes. Without the allocation
 assumption the order task had not passed 43 cycles after 8 minutes. The
 allocation of a started cell is therefore taken from the cell buffer proof,
 which is bounded to 32 cycles at its own size, and the data path from the
-buffer to the link is left to simulation. The same order task with CRRD-OG
-passed 43 cycles (steps 0 to 42) and then reached the 15-minute limit, so
-it is not part of the target. CMSD is not run. An
-unbounded run of the input module with ``abc pdr``, on an early form of the
+buffer to the link is left to simulation.
+
+The order tasks of the other two schemes were first run in the same form as
+``crrd_order``. With a load average between 18 and 47 on the machine, both
+passed steps 0 to 42 and were then stopped by the 15-minute limit, after
+about 4 minutes of processor time each. Each step past 41 took minutes of
+solver time. ``cmsd_order`` and ``og_order`` therefore take no credit
+messages, replies or resync requests. A VOQ takes at most one credit per
+slot, so in 6 slots it keeps at least 2 of its 8 credits, and a credit
+message could not change its eligibility. Without resync requests no VOQ is
+frozen, so these two tasks do not check a freeze inside the window. With
+that, ``cmsd_order`` passes to depth 48. ``og_order`` in the same
+environment passed steps 0 to 42 in 640 s of solver time and was then
+stopped by the time limit, so it also admits at most one cell per slot over
+both ingress ports, and then passes to depth 48.
+
+The admission limit costs ``og_order`` the buffer queue change of the
+planted-fault table. On that change ``crrd_order`` and ``cmsd_order`` fail
+at step 34, on the order assertion, while ``og_order`` passed to depth 48,
+and so did a copy of ``cmsd_order`` with the same limit. For CRRD-OG the
+buffer lists are therefore checked by ``crrd_order`` and the cell buffer
+proof, which do not depend on the scheme.
+
+The VOQ that a scheme dispatches does not reach the marked cells. A reader
+pops the head of the queue that it names, so a dispatch of the wrong VOQ
+keeps the order of every queue and reads cells of a VOQ that was not
+matched. ``cmsd_order`` and ``og_order`` therefore also count, per VOQ, the
+admitted cells and the read requests, and assert that every read request
+names a VOQ that holds an admitted cell not yet read. The VOQ manager proof
+asserts the same rule for CRRD and CRRD-OG on the VOQ manager and matcher
+alone. Here it is checked with the ingress ports and the cell buffer too,
+and for CMSD, which the VOQ manager proof does not run. ``crrd_order``
+leaves the rule out (wrapper parameter ``CheckReads``), so its run time is
+unchanged. The concurrent form is ``a_read_has_cell`` of
+``akm_voq_manager_checker``, which is bound in every top-level testbench.
+
+An unbounded run of the input module with ``abc pdr``, on an early form of the
 wrapper without the grant and credit rules, was still open at frame 19 after
 about 5 minutes and was stopped. Order shows that no cell is lost while a
 later cell of its VOQ is read. The loss of the last cell of a VOQ needs a
