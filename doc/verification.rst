@@ -2236,9 +2236,10 @@ with these assertions, and it passed.
        20. With the admission limit of ``og_order`` it took 4 min 23 s
        (2 min 58 s).
    * - ``voq_order`` ``og_order``
-     - 9 min 10 s (6 min 53 s of processor time), with a load average
-       between 20 and 30, on a copy of the file with a time limit of
-       2,400 s and otherwise the same task
+     - 7 min 38 s and 9 min 10 s (6 min 49 s and 6 min 53 s of processor
+       time), with a load average between 19 and 30. The second run was
+       from a copy of the file with a time limit of 2,400 s and otherwise
+       the same task.
 
 The tasks of one ``.sby`` file run in parallel, and so do the files, so the
 target should take about as long as its longest tasks (``cmsd_order`` and
