@@ -1,25 +1,35 @@
 #!/usr/bin/env python3
-"""Runs the ci rows of the test table in Verilator with line, branch and
+"""Runs the cover rows of the test table in Verilator with line, branch and
 covergroup coverage, merges the results and reports them against the targets."""
 
 import argparse
 import collections
-import concurrent.futures
+import heapq
+import itertools
 import os
 import pathlib
+import resource
+import select
+import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
 from run_tests import FAIL_LINE, PASS_LINE, parse_table  # noqa: E402
 
 TARGET = 90.0
-BUILD_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-               "--x-assign", "unique", "--x-initial", "unique",
-               "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+VERILATE_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
+                  "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                  # small files and functions, so that no single file holds up the compile
+                  "--output-split", "3000", "--output-split-cfuncs", "3000"]
+# only models with a random-init row need random values for unknowns
+RANDOM_INIT_FLAGS = ["--x-assign", "unique", "--x-initial", "unique"]
 # the runs are short, so the C++ is compiled without optimization to save build time
-MAKE_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+OPTIMIZE = "-O0"
+WALL_FACTOR = 4
 
 
 def split_options(options):
@@ -39,40 +49,200 @@ def split_options(options):
             random_init = True
         else:
             sys.exit(f"unknown option {word}")
-    return tuple(params), plusargs, seed, random_init
+    return tuple(sorted(params)), plusargs, seed, random_init
 
 
-def build(key, directory, build_jobs):
-    filelist, top, params = key
-    directory.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *BUILD_FLAGS, *MAKE_FLAGS, "-f", filelist, "--top-module", top,
-               "-Mdir", str(directory), "-o", "sim", "-j", str(build_jobs)]
-    command += [f"-G{param}" for param in params]
-    start = time.monotonic()
-    with open(directory / "build.log", "w") as log:
-        status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
-    # a cover construct that Verilator skips would leave its bins out of the count unseen
-    skipped = "%Warning-COVERIGN" in (directory / "build.log").read_text(errors="replace")
-    return status == 0 and not skipped, time.monotonic() - start
+def source_size(filelist, seen=None):
+    """Bytes of the sources that a file list names, as a guess of build cost."""
+    seen = set() if seen is None else seen
+    path = pathlib.Path(filelist)
+    if path in seen or not path.is_file():
+        return 0
+    seen.add(path)
+    total = 0
+    words = iter(path.read_text().split())
+    for word in words:
+        if word in ("-f", "-F"):
+            name = next(words, "")
+            total += source_size(name, seen) or source_size(path.parent / name, seen)
+        elif not word.startswith(("-", "+")):
+            for candidate in (pathlib.Path(word), path.parent / word):
+                if candidate.is_file():
+                    total += candidate.stat().st_size
+                    break
+    return total
+
+
+def directory_bytes(directory, pattern):
+    return sum(path.stat().st_size for path in directory.glob(pattern))
+
+
+class JobPool:
+    """Job tokens in a pipe, handed to every make as its jobserver, so that the
+    script's own tasks and the compiles together never run more than the
+    given number of jobs."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.read_end, self.write_end = os.pipe()
+        os.write(self.write_end, b"+" * jobs)
+
+    def take(self):
+        # make may leave the pipe non-blocking, and another client may win the token
+        while True:
+            select.select([self.read_end], [], [])
+            try:
+                return os.read(self.read_end, 1)
+            except BlockingIOError:
+                continue
+
+    def give(self, token):
+        os.write(self.write_end, token)
+
+    def make(self, command, log, directory):
+        """Runs make as a client of the pool and returns its status with its own
+        and its children's processor seconds."""
+        environment = dict(os.environ,
+                           MAKEFLAGS=f"-j{self.jobs} --jobserver-auth={self.read_end},{self.write_end}")
+        process = subprocess.Popen(command, cwd=directory, stdout=log, stderr=subprocess.STDOUT,
+                                   env=environment, pass_fds=(self.read_end, self.write_end))
+        return wait_with_usage(process)
+
+
+def wait_with_usage(process, timeout=None):
+    """Waits for a process and returns its status and processor seconds, or
+    'timeout' after killing it."""
+    deadline = None if timeout is None else time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG if deadline else 0)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            process.kill()
+            _, _, usage = os.wait4(process.pid, 0)
+            process.returncode = -9
+            return "timeout", usage.ru_utime + usage.ru_stime
+        time.sleep(0.5)
+
+
+class Scheduler:
+    """Starts ready tasks in priority order, each holding one job token while it
+    runs. A task may queue further tasks when it ends."""
+
+    def __init__(self, pool):
+        self.pool = pool
+        self.ready = []
+        self.order = itertools.count()
+        self.outstanding = 0
+        self.lock = threading.Condition()
+        self.threads = []
+        self.errors = []
+
+    def add(self, priority, task):
+        with self.lock:
+            heapq.heappush(self.ready, (priority, next(self.order), task))
+            self.outstanding += 1
+            self.lock.notify_all()
+
+    def run(self):
+        while True:
+            with self.lock:
+                while not self.ready and self.outstanding:
+                    self.lock.wait()
+                if not self.outstanding:
+                    break
+            token = self.pool.take()
+            with self.lock:
+                _, _, task = heapq.heappop(self.ready)
+            thread = threading.Thread(target=self.start, args=(task, token))
+            thread.start()
+            self.threads.append(thread)
+        for thread in self.threads:
+            thread.join()
+
+    def start(self, task, token):
+        try:
+            task()
+        except Exception as error:  # noqa: BLE001
+            # a task that breaks must fail the run, not vanish with its thread
+            with self.lock:
+                self.errors.append(repr(error))
+        finally:
+            self.pool.give(token)
+            with self.lock:
+                self.outstanding -= 1
+                self.lock.notify_all()
+
+
+class Build:
+    def __init__(self, key, rows, directory):
+        self.filelist, self.top, self.params, self.random_init = key
+        self.rows = rows
+        self.directory = directory
+        self.weight = source_size(self.filelist)
+        self.times = dict(front_end=0.0, front_end_cpu=0.0, compile=0.0, compile_cpu=0.0,
+                          runs=0.0, longest_run=0.0)
+        self.cpp_bytes = 0
+
+    def name(self):
+        return " ".join([self.top, *self.params])
+
+    def front_end(self):
+        self.directory.mkdir(parents=True, exist_ok=True)
+        command = ["verilator", *VERILATE_FLAGS, *(RANDOM_INIT_FLAGS if self.random_init else []),
+                   "-f", self.filelist, "--top-module", self.top,
+                   "-Mdir", str(self.directory), "-o", "sim",
+                   *[f"-G{param}" for param in self.params]]
+        start = time.monotonic()
+        with open(self.directory / "build.log", "w") as log:
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+            status, cpu = wait_with_usage(process)
+        self.times["front_end"] = time.monotonic() - start
+        self.times["front_end_cpu"] = cpu
+        # a cover construct that Verilator skips would leave its bins out of the count unseen
+        text = (self.directory / "build.log").read_text(errors="replace")
+        self.cpp_bytes = directory_bytes(self.directory, "*.cpp")
+        return status == 0 and "%Warning-COVERIGN" not in text
+
+    def compile(self, pool):
+        start = time.monotonic()
+        with open(self.directory / "build.log", "a") as log:
+            status, cpu = pool.make(["make", "-f", f"V{self.top}.mk", f"OPT_FAST={OPTIMIZE}",
+                                     f"OPT_SLOW={OPTIMIZE}", f"OPT_GLOBAL={OPTIMIZE}", "sim"],
+                                    log, self.directory)
+        self.times["compile"] = time.monotonic() - start
+        self.times["compile_cpu"] = cpu
+        if status == 0:
+            # the model is all that the runs need, and a top-level build leaves
+            # about 0.7 GB of sources and objects
+            for pattern in ("*.cpp", "*.o", "*.h", "*.d", "*.gch", "*.a"):
+                for path in self.directory.glob(pattern):
+                    path.unlink()
+        return status == 0
 
 
 def run(row, binary, data_dir, timeout):
-    params, plusargs, seed, random_init = split_options(row["options"])
+    _, plusargs, seed, random_init = split_options(row["options"])
     data = data_dir / f"{row['name']}.dat"
     log = data_dir / f"{row['name']}.log"
     command = [str(binary), *[f"+{word}" for word in plusargs], f"+verilator+seed+{seed}",
                f"+verilator+coverage+file+{data}"]
     if random_init:
         command.append("+verilator+rand+reset+2")
-    try:
-        with open(log, "w") as handle:
-            status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+        # the limit is on processor time, because make ci runs coverage at low
+        # priority and a waiting run must not time out
+        resource.prlimit(process.pid, resource.RLIMIT_CPU, (timeout, timeout))
+        status, _ = wait_with_usage(process, WALL_FACTOR * timeout)
+    if status == -signal.SIGXCPU:
         status = "timeout"
+    seconds = time.monotonic() - start
     text = log.read_text(errors="replace")
     passed = status == 0 and PASS_LINE.search(text) and not FAIL_LINE.search(text)
-    return bool(passed), status, log, data.exists()
+    return bool(passed), status, log, data.exists(), seconds
 
 
 def read_exclusions(path):
@@ -183,66 +353,118 @@ def report(lines, branches, rtl_files):
     return line_percent, branch_percent
 
 
+def report_times(builds, path):
+    header = (f"{'build':60} {'C++ MB':>7} {'front s':>8} {'C++ cpu s':>10} {'C++ s':>7}"
+              f" {'rows':>5} {'runs s':>8} {'longest s':>10}")
+    lines = [header]
+    for build in sorted(builds, key=lambda build: -build.times["compile_cpu"]):
+        times = build.times
+        lines.append(f"{build.name()[:60]:60} {build.cpp_bytes / 1e6:7.1f}"
+                     f" {times['front_end']:8.0f} {times['compile_cpu']:10.0f}"
+                     f" {times['compile']:7.0f} {len(build.rows):5} {times['runs']:8.0f}"
+                     f" {times['longest_run']:10.0f}")
+    totals = [sum(build.times[name] for build in builds)
+              for name in ("front_end_cpu", "compile_cpu", "runs")]
+    lines.append(f"processor time: front end {totals[0]:.0f} s, C++ {totals[1]:.0f} s,"
+                 f" runs {totals[2]:.0f} s")
+    text = "\n".join(lines)
+    pathlib.Path(path).write_text(text + "\n")
+    print(text)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1800,
+                        help="processor seconds per run, and four times that in real time")
     parser.add_argument("--work", default="build/coverage")
     parser.add_argument("--group", action="append", default=[])
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     args = parser.parse_args()
     start = time.monotonic()
 
-    rows = parse_table(args.table, set(args.group or ["ci"]))
+    rows = parse_table(args.table, set(args.group or ["cover"]))
     if not rows:
         sys.exit("no test selected")
     ranges, excluded_bins = read_exclusions(args.exclusions)
     work = pathlib.Path(args.work).resolve()
     data_dir = work / "data"
-    data_dir.mkdir(parents=True, exist_ok=True)
-    for old in data_dir.glob("*.dat"):
-        old.unlink()
+    for old in [work / "data", *work.glob("build*")]:
+        shutil.rmtree(old, ignore_errors=True)
+    data_dir.mkdir(parents=True)
 
-    # one build per file list, top and parameter set, whose rows start as soon as it is built
-    builds = collections.defaultdict(list)
+    # one build per file list, top and parameter set
+    grouped = collections.defaultdict(list)
     for row in rows:
-        builds[(row["filelist"], row["top"], split_options(row["options"])[0])].append(row)
-    directories = {key: work / f"build{index}" for index, key in enumerate(builds)}
-    build_jobs = max(1, args.jobs // len(builds))
-    failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = {pool.submit(build, key, directories[key], build_jobs): key for key in builds}
-        while pending:
-            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                task = pending.pop(future)
-                if isinstance(task, tuple):
-                    ok, seconds = future.result()
-                    print(f"{'built' if ok else 'BUILD FAILED':16} {seconds:7.1f} s  {task[1]} "
-                          f"{' '.join(task[2])}  ({directories[task] / 'build.log'})", flush=True)
-                    for row in builds[task]:
-                        if ok:
-                            pending[pool.submit(run, row, directories[task] / "sim", data_dir,
-                                                args.timeout)] = row
-                        else:
-                            print(f"{'NOT BUILT':16} {row['name']}")
-                            failed += 1
-                    continue
-                row = task
-                passed, status, log, wrote = future.result()
-                if row["expect"] == "known-failure":
-                    verdict = "UNEXPECTED PASS" if passed else "known failure"
-                    failed += passed
-                    known += not passed
-                else:
-                    verdict = "ok" if passed else f"FAIL ({status})"
-                    failed += not passed
-                # a run that writes no data would lower the figures unseen
-                if not wrote:
-                    verdict += ", no data"
-                    failed += row["expect"] == "pass" and passed
-                print(f"{verdict:16} {row['name']}  ({log})", flush=True)
+        params, _, _, random_init = split_options(row["options"])
+        grouped[(row["filelist"], row["top"], params)].append((row, random_init))
+    builds = []
+    for index, ((filelist, top, params), members) in enumerate(grouped.items()):
+        key = (filelist, top, params, any(random_init for _, random_init in members))
+        builds.append(Build(key, [row for row, _ in members], work / f"build{index}"))
+
+    pool = JobPool(args.jobs)
+    scheduler = Scheduler(pool)
+    counts = collections.Counter()
+    lock = threading.Lock()
+
+    def say(text):
+        with lock:
+            print(text, flush=True)
+
+    def record_run(build, row):
+        passed, status, log, wrote, seconds = run(row, build.directory / "sim", data_dir,
+                                                  args.timeout)
+        with lock:
+            build.times["runs"] += seconds
+            build.times["longest_run"] = max(build.times["longest_run"], seconds)
+            if row["expect"] == "known-failure":
+                verdict = "UNEXPECTED PASS" if passed else "known failure"
+                counts["failed"] += passed
+                counts["known"] += not passed
+            else:
+                verdict = "ok" if passed else f"FAIL ({status})"
+                counts["failed"] += not passed
+            # a run that writes no data would lower the figures unseen
+            if not wrote:
+                verdict += ", no data"
+                counts["failed"] += row["expect"] == "pass" and passed
+        say(f"{verdict:16} {seconds:7.1f} s  {row['name']}  ({log})")
+
+    def built(build, ok, step):
+        if ok:
+            return True
+        say(f"{'BUILD FAILED':16} {step} of {build.name()}  ({build.directory / 'build.log'})")
+        for row in build.rows:
+            say(f"{'NOT BUILT':16} {row['name']}")
+            with lock:
+                counts["failed"] += 1
+        return False
+
+    def compile_step(build):
+        if not built(build, build.compile(pool), "C++ compile"):
+            return
+        say(f"{'built':16} {build.times['compile']:7.1f} s  {build.name()}")
+        for row in build.rows:
+            scheduler.add((-build.weight, 0), lambda build=build, row=row: record_run(build, row))
+
+    def front_end_step(build):
+        if not built(build, build.front_end(), "front end"):
+            return
+        scheduler.add((-build.weight, 1), lambda build=build: compile_step(build))
+
+    # the largest builds first, and each build's compile and runs ahead of
+    # smaller front ends, so that the long tasks do not end up last
+    for build in builds:
+        scheduler.add((-build.weight, 2), lambda build=build: front_end_step(build))
+    scheduler.run()
+    for error in scheduler.errors:
+        print(f"TASK FAILED      {error}")
+    counts["failed"] += len(scheduler.errors)
+    print()
+    report_times(builds, work / "times.txt")
+    print()
 
     # merge and report the RTL only
     data = sorted(data_dir.glob("*.dat"))
@@ -271,6 +493,7 @@ def main():
     for place in stale:
         print(f"exclusion matches nothing: {place}")
 
+    failed, known = counts["failed"], counts["known"]
     met = (line_percent >= TARGET and branch_percent >= TARGET and bins_total > 0
            and not unhit and not stale)
     print(f"{len(rows) - failed - known} of {len(rows)} runs passed ({known} known failures), "
@@ -278,7 +501,7 @@ def main():
           f"branches {branch_percent:.1f}%, {len(unhit)} of {bins_total} cover bins unhit, "
           f"target {'met' if met else 'not met'}")
     print(f"annotated sources in {work / 'annotated'}")
-    print(f"coverage took {time.monotonic() - start:.0f} s")
+    print(f"coverage took {time.monotonic() - start:.0f} s on {args.jobs} jobs")
     return 0 if failed == 0 and met else 1
 
 
