@@ -10,7 +10,17 @@ JOBS        ?= $(shell nproc)
 
 all: ci
 
-ci: lint elab formal test mutants
+# ci: the checks in order, with coverage beside them at the lowest priority,
+# so that coverage takes the cores that the checks leave idle
+ci:
+	@mkdir -p $(BUILD_DIR)
+	@status=0; \
+	nice -n 19 $(MAKE) --no-print-directory coverage >$(BUILD_DIR)/coverage.log 2>&1 & \
+	coverage=$$!; \
+	$(MAKE) --no-print-directory lint elab formal test mutants || status=1; \
+	wait $$coverage || { status=1; echo "coverage failed, see $(BUILD_DIR)/coverage.log"; }; \
+	tail -n 100 $(BUILD_DIR)/coverage.log; \
+	exit $$status
 
 tools:
 	@for tool in $(REQUIRED_TOOLS) verilator slang python3; do \
@@ -80,10 +90,13 @@ synth: tools $(addprefix synth-,$(BUILDS))
 # pnr: layout of the 16-port build, unit by unit, outside CI
 include tools/pnr.mk
 
-# coverage: the ci rows in Verilator with line and branch coverage of rtl/
+# coverage: the cover rows in Verilator with line, branch and cover-point coverage of rtl/
 coverage:
-	@command -v verilator_coverage >/dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
-	python3 dv/coverage/run_coverage.py dv/tests.txt --jobs $(JOBS) --work $(BUILD_DIR)/coverage
+	@for tool in verilator verilator_coverage make python3; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	python3 dv/coverage/run_coverage.py dv/tests.txt --group cover --jobs $(JOBS) \
+	  --work $(BUILD_DIR)/coverage
 
 # formal: proofs at small sizes, one SymbiYosys run per file in dv/formal
 PROOFS := cell_buffer rr_arbiter dispatch_matcher credit_return voq_manager voq_order credit_pair \
