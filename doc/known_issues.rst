@@ -80,8 +80,8 @@ Failing tests
 Not built or not run
 --------------------
 
-* ``make coverage`` has not completed a full run and is not part of
-  ``make ci``. The top-level testbenches no longer differ between Verilator
+* ``make coverage`` runs beside the other checks of ``make ci`` but has not
+  completed a full run. The top-level testbenches no longer differ between Verilator
   and the simulator in the rows run so far (see Testbenches in Verilator in
   the verification manual), but most top-level rows have not been run in
   Verilator, and ``tb_faults`` does not build there (Verilator cannot watch
@@ -91,11 +91,10 @@ Not built or not run
   have no figures yet. The 67 unit rows of the cell buffer and the dispatch
   matcher gave 100% of lines and 99.0% of branches of their files, and the
   51 bins of the matcher and buffer cover groups were all hit.
-* The regression holds six 64-port builds (``tb_fabric`` and ``tb_faults``
-  at ``N = M = K = 8``, 18 rows). None has been built or run in Verilator,
-  and a 16-port top-level build had not finished its C++ compilation after
-  22 minutes on one thread, so they may not fit the half hour of
-  ``make ci``.
+* The 19 ``ci`` rows at ``N = M = K = 8`` (six builds of ``tb_fabric`` and
+  ``tb_faults``) are left out of coverage, because their Verilator builds
+  would not fit the time of ``make ci``, so logic that only they reach
+  counts as missed.
 * The proof that the VOQ manager never reads an empty VOQ is bounded (48
   cycles). Per-VOQ order from admission to the read by the link reader is
   bounded to 48 cycles at one CRRD input module, with the CRC outcome free,

@@ -1305,28 +1305,97 @@ cores shared with other jobs.
 Coverage
 --------
 
-``make coverage`` builds every row of ``dv/tests.txt`` in group ``ci`` in
-Verilator 5.052 with ``--binary --timing --assert --coverage-line
---coverage-user``, runs the rows in parallel, merges their data with
-``verilator_coverage`` and reports three figures: line and branch coverage
-of each file under ``rtl/`` and in total, and the hit count of every bin of
-the cover points below. Each distinct file list, top and parameter set is
-built once, and the C++ is compiled without optimization because the runs
-are short. Testbench code under ``dv/`` is not counted. The run writes
-annotated sources to ``build/coverage/annotated``.
+``make coverage`` measures line, branch and cover-point coverage of ``rtl/``
+in Verilator 5.052 over the rows of ``dv/tests.txt`` in group ``cover``. It
+builds each distinct file list, top and parameter set once, runs the rows
+of each build, merges their data with ``verilator_coverage`` and reports
+three figures: line and branch coverage of each file under ``rtl/`` and in
+total, and the hit count of every bin of the cover points below. Testbench
+code under ``dv/`` is not counted. The run writes annotated sources to
+``build/coverage/annotated`` and the cost of every build to
+``build/coverage/times.txt``.
 
 The target is met when all of the following hold:
 
 * total line coverage and total branch coverage are each 90% or more,
 * every cover bin that is not excluded was hit at least once,
-* every row expected to pass passed and wrote its data, and every
-  known-failure row failed (as in ``make test``),
-* every exclusion matched a line or a bin.
+* every build built, every row expected to pass passed and wrote its data,
+  and every known-failure row failed (as in ``make test``),
+* every exclusion is well formed and matched a line or a bin.
 
-Files under ``rtl/`` that no ``ci`` row builds are listed with no data.
-``make coverage`` is not yet part of ``make ci``, because the top-level
-testbenches have not passed in Verilator within its time (see the known
-issues).
+Files under ``rtl/`` that no ``cover`` row builds are listed with no data.
+
+Row selection
+~~~~~~~~~~~~~
+
+Group ``cover`` holds every ``ci`` row at 16 ports or fewer, 131 rows in
+all: the unit rows, the transaction model rows, the worked examples at
+``N = M = K = 3``, and the rows of ``tb_fabric``, ``tb_registers``,
+``tb_faults`` and ``tb_admission`` at ``N = M = K = 3`` or 4. They make 36
+builds, 14 of them of the whole fabric.
+
+The 19 ``ci`` rows at ``N = M = K = 8`` are not counted. A 16-port row runs
+about five times longer in the coverage model of Verilator than in the
+simulator, and the 64-port rows whose times are known take 3.5 to 15
+minutes each in the simulator, so in Verilator they alone would outlast the
+rest of ``make ci``. No 64-port model has been built in Verilator. These
+rows run in ``make test`` in the simulator only:
+
+* ``top_single_8``, ``top_latency_crrd``, ``top_latency_cmsd``,
+  ``top_latency_crrd_og``, ``top_stall_8``, ``top_fill``,
+  ``top_throughput_crrd``, ``top_throughput_cmsd``,
+  ``top_throughput_crrd_og``, ``top_ingress_backpressure``,
+* ``fault_mask_target_software_crrd``, ``_cmsd``, ``_crrd_og``,
+  ``fault_mask_target_auto_crrd``, ``_cmsd``, ``_crrd_og``,
+  ``fault_mask_count_pending``, ``fault_lost_events_8`` and
+  ``fault_cm_failure_log``.
+
+Logic that only these rows reach counts as missed.
+
+Rows share a build only when their file list, top and parameters are the
+same, in any order. Every build of the group differs from the others in
+its top or in at least one RTL parameter, so no two of them can be merged.
+
+Builds and runs
+~~~~~~~~~~~~~~~
+
+Each build runs the Verilator front end and then compiles the C++ with
+make. The options are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - reason
+   * - ``--cc --exe --main --timing``
+     - a complete simulation binary, built by the script's own call of make
+   * - ``--assert``
+     - the concurrent assertions of the RTL and the bound checkers stay on
+   * - ``--coverage-line --coverage-user``
+     - line and branch coverage and the covergroups
+   * - ``--output-split 3000 --output-split-cfuncs 3000``
+     - without them one file of about 10 MB held up the 16-port compile
+   * - ``-fno-inline``
+     - each module is compiled once, not once per instance
+   * - ``--output-groups G``, with ``G`` one per 12 kB of the sources in the
+       file list and at least 2
+     - every C++ file costs about a processor second of headers
+   * - ``--x-assign unique --x-initial unique``
+     - only on the builds with a ``--random-init`` row
+   * - ``-O0`` for the C++
+     - ``-O1`` compiled about three times slower (see Run time)
+
+The front ends, the compiles and the runs share one pool of jobs
+(``--jobs``, by default the number of processors). The script hands the
+tokens of its pool to every make as a GNU make jobserver, so all the work
+together never exceeds the pool, and a large compile takes the processors
+that the others leave free. Builds start largest first, judged by the size
+of the sources in their file list, and the compile and rows of a build go
+ahead of the front end of any smaller build, so that the short tasks come
+last. The objects and C++ sources of a build are deleted once it is
+linked, because a 16-port build leaves about 0.5 GB. A run may take
+``--timeout`` processor seconds (1,800 by default) and four times that in
+real time.
 
 The options of the test table map to Verilator as follows.
 
@@ -1345,6 +1414,19 @@ The options of the test table map to Verilator as follows.
      - ``+verilator+rand+reset+2`` with the seed, on a model built with
        ``--x-assign unique --x-initial unique``, so every register of the
        model starts random, not only those of ``M``
+
+Coverage in make ci
+~~~~~~~~~~~~~~~~~~~
+
+``make ci`` starts ``make coverage`` at the lowest scheduling priority
+(``nice -n 19``) beside lint, elab, formal, test and mutants, which run in
+order at normal priority. Coverage therefore takes the processors that the
+other checks leave idle, most of all during the three 64-port throughput
+rows at the end of ``make test``, each of which holds one processor for 11
+to 15 minutes, and it slows the other checks very little. Its output goes
+to ``build/coverage.log``, whose last 100 lines are printed at the end.
+``make ci`` fails when either side fails, and waits for coverage even when
+a check has failed.
 
 Testbenches in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1621,11 +1703,11 @@ them, but only the Verilator data are counted.
 Results
 ~~~~~~~
 
-A complete run of ``make coverage`` over the whole ``ci`` group has not been
-made, so its total and its run time are not known. The fault testbench does
-not yet build in Verilator 5.052 (an internal error of Verilator in
-``tb_faults.sv``), so its 26 ``ci`` rows give no coverage, and whether the
-other top-level testbenches pass in Verilator has not been seen.
+The figures of a complete run of ``make coverage`` over group ``cover`` go
+in the table below, which lists those of the unit rows until then. The
+fault testbench does not yet build in Verilator 5.052 (see Testbenches in
+Verilator), so its 21 ``cover`` rows fail as not built and give no
+coverage.
 
 The unit rows were measured alone: the 37 ``ci`` rows of the cell buffer
 testbench and the 30 of the dispatch matcher testbench, built by the script
@@ -1695,11 +1777,66 @@ gives no data because it only connects ports to an arbiter instance. All 38
 bins of ``cg_matcher`` and all 13 of ``cg_secded`` were hit.
 The other cover groups sit in the top level and were not measured.
 
-Each unit build took 2.5 to 11.5 minutes on one thread of the shared
-machine under the load of other jobs, and the 67 rows took about 15 minutes
-on one job. One build of the 16-port top-level testbench was stopped unfinished after
-22 minutes of C++ compilation on one thread, so no top-level row has run in
-Verilator with coverage.
+Run time
+~~~~~~~~
+
+The options were chosen on one 16-port build, ``tb_fabric`` at
+``N = M = K = 4`` with ``Scheme = 0``, on 8 cores shared with other jobs at
+a load of 20 to 47, so every time below is longer than on an idle machine.
+The C++ was compiled at ``-O0`` on 3 jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - options
+     - C++
+     - C++ files of the model
+     - front end, processor time
+     - C++ compile, processor time
+   * - Verilator's default split
+     - 166 MB
+     - 274, the largest 10.6 MB
+     - 92 s
+     - stopped unfinished
+   * - ``--output-split 3000 --output-split-cfuncs 3000``
+     - 161 MB
+     - 727, the largest 3.4 MB
+     - 90 s
+     - stopped unfinished
+   * - the same with ``-fno-inline``
+     - 103 MB
+     - 1,484
+     - 60 s
+     - 1,752 s (1,474 s real time)
+   * - the same with ``--output-groups 48``
+     - 103 MB
+     - 135
+     - 67 s
+     - 476 s (549 s real time)
+
+Verilator inlines every RTL module by default, so each of the 16 ingress
+ports, link receivers and egress ports gets its own copy of the code, and
+``-fno-inline`` removes a third of the C++. The largest file left is a
+testbench process of about 47,000 lines, which Verilator cannot split. A
+C++ file of 172 bytes took 0.9 processor seconds to compile, nearly all of
+it for the precompiled header of the model, so the 1,484 small files spent
+about 22 of their 29 minutes on headers, which grouping removes. Compiler
+processes of a ``tb_faults`` build with Verilator's default split were seen
+at 2.8 to 3.0 GB each, against about 0.2 GB for the split files.
+
+The runs cost more than the builds. On the ``-fno-inline`` build at
+``-O0``, ``top_uniform_crrd`` took 144 processor seconds for 10,885 cycles
+and ``top_single_4`` 131 seconds, about five times their time in the
+simulator. If the other top-level rows are like them, the 53 top-level rows
+of group ``cover`` take about two processor hours.
+Compiled at ``-O1``, the same C++ advanced about three times slower than at
+``-O0``. That build was not finished, so whether faster runs repay it is
+not known.
+
+A complete ``make coverage`` over group ``cover`` has not been run, and
+neither has ``make ci`` with coverage beside the other checks, so their
+times are not known. The times of each build and its rows are written to
+``build/coverage/times.txt`` by every run.
 
 Cover points
 ~~~~~~~~~~~~
