@@ -23,11 +23,16 @@ from run_tests import FAIL_LINE, PASS_LINE, parse_table  # noqa: E402
 TARGET = 90.0
 VERILATE_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
                   "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                  # small files and functions, so that no single file holds up the compile
+                  # one copy of each module's code, not one per instance
+                  "-fno-inline",
+                  # no function so large that its file holds up the compile
                   "--output-split", "3000", "--output-split-cfuncs", "3000"]
+# Every C++ file costs about a processor second of headers, so the files are
+# grouped, about one group per 12 kB of Verilog.
+SOURCE_BYTES_PER_GROUP = 12000
 # only models with a random-init row need random values for unknowns
 RANDOM_INIT_FLAGS = ["--x-assign", "unique", "--x-initial", "unique"]
-# the runs are short, so the C++ is compiled without optimization to save build time
+# -O1 compiled about three times slower than -O0 on the 16-port build
 OPTIMIZE = "-O0"
 WALL_FACTOR = 4
 
@@ -190,7 +195,9 @@ class Build:
 
     def front_end(self):
         self.directory.mkdir(parents=True, exist_ok=True)
-        command = ["verilator", *VERILATE_FLAGS, *(RANDOM_INIT_FLAGS if self.random_init else []),
+        groups = max(2, round(self.weight / SOURCE_BYTES_PER_GROUP))
+        command = ["verilator", *VERILATE_FLAGS, "--output-groups", str(groups),
+                   *(RANDOM_INIT_FLAGS if self.random_init else []),
                    "-f", self.filelist, "--top-module", self.top,
                    "-Mdir", str(self.directory), "-o", "sim",
                    *[f"-G{param}" for param in self.params]]
@@ -215,7 +222,7 @@ class Build:
         self.times["compile_cpu"] = cpu
         if status == 0:
             # the model is all that the runs need, and a top-level build leaves
-            # about 0.7 GB of sources and objects
+            # about 0.5 GB of sources and objects
             for pattern in ("*.cpp", "*.o", "*.h", "*.d", "*.gch", "*.a"):
                 for path in self.directory.glob(pattern):
                     path.unlink()
