@@ -32,8 +32,9 @@ VERILATE_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage
 SOURCE_BYTES_PER_GROUP = 12000
 # only models with a random-init row need random values for unknowns
 RANDOM_INIT_FLAGS = ["--x-assign", "unique", "--x-initial", "unique"]
-# -O1 compiled about three times slower than -O0 on the 16-port build
-OPTIMIZE = "-O0"
+# On the 16-port build -O1 added about 370 processor seconds of compile and
+# saved about 95 seconds on each row, so it pays from four rows on.
+OPTIMIZED_ROWS = 4
 WALL_FACTOR = 4
 
 
@@ -213,10 +214,11 @@ class Build:
         return status == 0 and "%Warning-COVERIGN" not in text
 
     def compile(self, pool):
+        level = "-O1" if len(self.rows) >= OPTIMIZED_ROWS else "-O0"
         start = time.monotonic()
         with open(self.directory / "build.log", "a") as log:
-            status, cpu = pool.make(["make", "-f", f"V{self.top}.mk", f"OPT_FAST={OPTIMIZE}",
-                                     f"OPT_SLOW={OPTIMIZE}", f"OPT_GLOBAL={OPTIMIZE}", "sim"],
+            status, cpu = pool.make(["make", "-f", f"V{self.top}.mk", f"OPT_FAST={level}",
+                                     f"OPT_SLOW={level}", f"OPT_GLOBAL={level}", "sim"],
                                     log, self.directory)
         self.times["compile"] = time.monotonic() - start
         self.times["compile_cpu"] = cpu
