@@ -1382,8 +1382,10 @@ make. The options are these:
      - every C++ file costs about a processor second of headers
    * - ``--x-assign unique --x-initial unique``
      - only on the builds with a ``--random-init`` row
-   * - ``-O0`` for the C++
-     - ``-O1`` compiled about three times slower (see Run time)
+   * - ``-O1`` for the C++ of a build with four rows or more, ``-O0``
+       otherwise
+     - ``-O1`` costs more to compile than it saves on fewer rows (see Run
+       time)
 
 The front ends, the compiles and the runs share one pool of jobs
 (``--jobs``, by default the number of processors). The script hands the
@@ -1824,18 +1826,24 @@ about 22 of their 29 minutes on headers, which grouping removes. Compiler
 processes of a ``tb_faults`` build with Verilator's default split were seen
 at 2.8 to 3.0 GB each, against about 0.2 GB for the split files.
 
-The runs cost more than the builds. On the ``-fno-inline`` build at
+The runs cost as much as the builds. On the ``-fno-inline`` build at
 ``-O0``, ``top_uniform_crrd`` took 144 processor seconds for 10,885 cycles
 and ``top_single_4`` 131 seconds, about five times their time in the
-simulator. If the other top-level rows are like them, the 53 top-level rows
-of group ``cover`` take about two processor hours.
-Compiled at ``-O1``, the same C++ advanced about three times slower than at
-``-O0``. That build was not finished, so whether faster runs repay it is
-not known.
+simulator.
+Compiled at ``-O1``, the same C++ took 846 processor seconds (848 s real
+time on 3 jobs) instead of 476, and the two rows took 45 and 40 seconds.
+``-O1`` therefore adds about 370 seconds to a build and saves about 95 on
+each of its rows, and pays from four rows on. If the other top-level rows
+are like these two, the compiles of the 14 top-level builds and their 53
+rows take about 3.9 processor hours at ``-O0`` and about 3.4 with ``-O1`` on
+the three builds of four rows or more, and the front ends about a quarter
+of an hour more.
 
 A complete ``make coverage`` over group ``cover`` has not been run, and
 neither has ``make ci`` with coverage beside the other checks, so their
-times are not known. The times of each build and its rows are written to
+times are not known. At about four processor hours, coverage needs about
+half an hour of all 8 cores, so ``make ci`` is expected to end well after
+its other checks and may come close to an hour. The times of each build and its rows are written to
 ``build/coverage/times.txt`` by every run.
 
 Cover points
