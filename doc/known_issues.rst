@@ -81,7 +81,8 @@ Not built or not run
 --------------------
 
 * ``make coverage`` runs beside the other checks of ``make ci`` but has not
-  completed a full run. The top-level testbenches no longer differ between Verilator
+  completed a full run. From the 16-port build measured, it needs about four
+  processor hours, so ``make ci`` may take close to an hour. The top-level testbenches no longer differ between Verilator
   and the simulator in the rows run so far (see Testbenches in Verilator in
   the verification manual), but most top-level rows have not been run in
   Verilator, and ``tb_faults`` does not build there (Verilator cannot watch
