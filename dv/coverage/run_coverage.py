@@ -27,12 +27,12 @@ VERILATE_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage
                   "-fno-inline",
                   # no function so large that its file holds up the compile
                   "--output-split", "3000", "--output-split-cfuncs", "3000"]
-# Every C++ file costs about a processor second of headers, so the files are
+# every C++ file costs about a processor second of headers, so the files are
 # grouped, about one group per 12 kB of Verilog.
 SOURCE_BYTES_PER_GROUP = 12000
 # only models with a random-init row need random values for unknowns
 RANDOM_INIT_FLAGS = ["--x-assign", "unique", "--x-initial", "unique"]
-# On the 16-port build -O1 added about 370 processor seconds of compile and
+# on the 16-port build -O1 added about 370 processor seconds of compile and
 # saved about 95 seconds on each row, so it pays from four rows on.
 OPTIMIZED_ROWS = 4
 WALL_FACTOR = 4
