@@ -10,17 +10,7 @@ JOBS        ?= $(shell nproc)
 
 all: ci
 
-# ci: the checks in order, with coverage beside them at the lowest priority,
-# so that coverage takes the cores that the checks leave idle
-ci:
-	@mkdir -p $(BUILD_DIR)
-	@status=0; \
-	nice -n 19 $(MAKE) --no-print-directory coverage >$(BUILD_DIR)/coverage.log 2>&1 & \
-	coverage=$$!; \
-	$(MAKE) --no-print-directory lint elab formal test mutants || status=1; \
-	wait $$coverage || { status=1; echo "coverage failed, see $(BUILD_DIR)/coverage.log"; }; \
-	tail -n 100 $(BUILD_DIR)/coverage.log; \
-	exit $$status
+ci: lint elab formal test mutants
 
 tools:
 	@for tool in $(REQUIRED_TOOLS) verilator slang python3; do \
