@@ -298,8 +298,10 @@ def read_info(path, ranges, used):
             if excluded_line(ranges, current, int(fields[0]), used):
                 continue
             hits = int(fields[-1]) if fields[-1] != "-" else 0
+            # one record per parameter set of a module can share a key, and a hit in any counts
             table = lines if tag == "DA" else branches
-            table[current][tuple(fields[:-1])] = hits
+            key = tuple(fields[:-1])
+            table[current][key] = table[current].get(key, 0) + hits
     return lines, branches
 
 
