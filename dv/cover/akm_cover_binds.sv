@@ -50,3 +50,10 @@ bind akm_fabric akm_egress_cover #(
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready)
 );
+
+bind akm_ingress_port akm_ingress_cover u_ingress_cover (
+    .clk          (clk),
+    .rst          (rst),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready)
+);
