@@ -8,6 +8,7 @@ module akm_fabric_harness
     parameter int M = 4,
     parameter int K = 4,
     parameter int Scheme = 0,
+    parameter int ImCapacity = ImCellCapacity,
     parameter bit ScheduleCheck = 1,
     parameter int ResetSyncStages = 4,
     // the schedule model follows the control of the fabric itself, not the testbench's copy
@@ -57,7 +58,8 @@ module akm_fabric_harness
       .N(N),
       .M(M),
       .K(K),
-      .Scheme(Scheme)
+      .Scheme(Scheme),
+      .ImCapacity(ImCapacity)
   ) dut (
       .clk(clk),
       .rst_n(fabric_rst_n),

@@ -7,7 +7,8 @@ module tb_fabric
     parameter int N = 4,
     parameter int M = 4,
     parameter int K = 4,
-    parameter int Scheme = 0
+    parameter int Scheme = 0,
+    parameter int ImCapacity = ImCellCapacity
 );
 
   localparam int P = N * K;
@@ -34,6 +35,7 @@ module tb_fabric
       .M(M),
       .K(K),
       .Scheme(Scheme),
+      .ImCapacity(ImCapacity),
       .ResetSyncStages(ResetSyncStages),
       .DefaultTest("single"),
       .WatchdogCycles(2_000_000)
@@ -1094,11 +1096,11 @@ module tb_fabric
   int plan_held [];
 
   function automatic int fuller_lane_rows(int held);
-    return ImCellCapacity / 2 - held / 2;
+    return ImCapacity / 2 - held / 2;
   endfunction
 
   function automatic int emptier_lane_rows(int held);
-    return ImCellCapacity / 2 - (held + 1) / 2;
+    return ImCapacity / 2 - (held + 1) / 2;
   endfunction
 
   function automatic int plan_fill();
@@ -1200,10 +1202,10 @@ module tb_fabric
           int'(fabric.dut.g_im[0].u_input_module.u_cell_buffer.u_checker.model_free[lane]);
     end
     $display("tb: IM 0 lanes have %0d and %0d free rows", free_rows[0], free_rows[1]);
-    if (free_rows[0] + free_rows[1] != ImCellCapacity - planned_admits ||
+    if (free_rows[0] + free_rows[1] != ImCapacity - planned_admits ||
         (free_rows[0] != 0 && free_rows[1] != 0)) begin
       tb_fail($sformatf("IM 0 lanes have %0d and %0d free rows, planned one lane full and %0d rows",
-                        free_rows[0], free_rows[1], ImCellCapacity - planned_admits));
+                        free_rows[0], free_rows[1], ImCapacity - planned_admits));
     end
 
     // each VOQ holds what the plan admitted
