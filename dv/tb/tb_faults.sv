@@ -2248,6 +2248,59 @@ module tb_faults
     expect_value("pairs without their credits after the drain", short_pairs, 0);
   endtask
 
+  // a software mask and an automatic mask held together, then cleared one after the other
+  task automatic test_mask_sources();
+    int software_central;
+    int auto_central;
+    int threshold;
+    int masks_before;
+    int unmasked;
+    logic [31:0] value;
+    software_central = 0;
+    auto_central = 1;
+    threshold = 6;
+    warm_up(600, 40);
+    reg_write(AKM_LINK_THRESHOLD, 32'(threshold));
+
+    reg_write(AKM_CM_MASK, 32'(1 << software_central));
+    wait_mask(1 << software_central, 8);
+
+    // the automatic mask comes on top of the software one
+    masks_before = mask_slots.size();
+    fabric.dut.u_fault_bfm.corrupt_link_crc({K{1'b1}} << (auto_central * K), threshold);
+    wait_mask((1 << software_central) | (1 << auto_central), 40);
+    reg_read(AKM_CM_MASK_AUTO, value);
+    expect_value("CM_MASK_AUTO beside the software mask", int'(value), 1 << auto_central);
+    reg_read(AKM_CM_MASK, value);
+    expect_value("CM_MASK beside the automatic mask", int'(value), 1 << software_central);
+    if (mask_slots.size() == masks_before) begin
+      tb_fail("no mask broadcast for the automatic mask");
+    end else begin
+      wait_slots(40);
+      collect_log();
+      check_none_after(software_central, mask_boundary(masks_before));
+      check_none_after(auto_central, mask_boundary(masks_before));
+    end
+
+    reg_write(AKM_CM_MASK, 32'h0);
+    wait_mask(1 << auto_central, 8);
+    reg_write(AKM_CM_MASK_AUTO, 32'(1 << auto_central));
+    wait_mask(0, 8);
+    unmasked = int'(slot_number);
+    wait_slots(40);
+    collect_log();
+    for (int central = 0; central < 2; central++) begin
+      expect_at_least($sformatf("cells through CM %0d after the unmask", central),
+                      cells_on_central(central, unmasked + 5, int'(slot_number)), 1);
+    end
+    finish(60000);
+    collect_log();
+    check_lost_logged(auto_central);
+    expect_value("EvCmMaskAuto entries", logged(AKM_EV_CM_MASK_AUTO, auto_central), 1);
+    expect_value("EvCmMaskAuto entries of the software-masked CM",
+                 logged(AKM_EV_CM_MASK_AUTO, software_central), 0);
+  endtask
+
   task automatic check_crc_vectors();
     logic  [31:0] words [CrcVectors * CellBytes / 4];
     cell_t        data;
@@ -2295,6 +2348,7 @@ module tb_faults
       "resync_lost_event": test_resync_lost_event();
       "secded":          test_secded();
       "resync_burst":    test_resync_burst();
+      "mask_sources":    test_mask_sources();
       default:           tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
