@@ -1617,6 +1617,12 @@ them, but only the Verilator data are counted.
      - ``one_cycle``, ``within_slot`` (2 to 7), ``several_slots`` (8 to 63),
        ``many_slots`` (64 or more)
      - length of an egress stall in cycles
+   * - ``cg_ingress.offered_beat``
+     - each ingress port, every cycle with ``s_axis_tvalid`` high outside the
+       port's reset
+     - ``taken``, ``refused``
+     - whether the port took the offered beat, so ``refused`` is a cycle with
+       ``s_axis_tready`` low while a cell waits to enter
 
 Results
 ~~~~~~~
