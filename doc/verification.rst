@@ -1704,16 +1704,24 @@ The other cover groups sit in the top level and were not measured.
 Each unit build took 2.5 to 11.5 minutes on one thread of the shared
 machine under the load of other jobs, and the 67 rows took about 15 minutes
 on one job. One build of the 16-port top-level testbench was stopped unfinished after
-22 minutes of C++ compilation on one thread, so no top-level row has run in
-Verilator with coverage.
+22 minutes of C++ compilation on one thread. Two later builds of it at
+``N = M = K = 4`` (``Scheme = 0`` and 2, with two compile jobs each) were
+killed by signal 9 after 57 minutes, in the compilation of their two grouped
+C++ files while the machine was short of memory. So no top-level row has run
+in Verilator with coverage, and no bin of ``cg_phase2``, ``cg_open_grant``,
+``cg_dropped_match``, ``cg_grant_error``, ``cg_mask``, ``cg_auto_mask``,
+``cg_resync``, ``cg_resync_race``, ``cg_egress``, ``cg_stall_length`` or
+``cg_ingress`` has been counted.
 
 Cover points
 ~~~~~~~~~~~~
 
 The test plan's cover points and the ``ci`` rows of ``dv/tests.txt`` that
 drive them are listed below. The rows were matched to the cover points from
-their stimulus. Where a count is given, it was read from the summary of the
-schedule checker in a run of that row with its own seed.
+their stimulus, not from counted bins, since no top-level row has written
+Verilator data yet. Where a count is given, it was read from the summary of
+the schedule checker or the testbench in a simulator run of that row with its
+own seed.
 
 .. list-table::
    :header-rows: 1
@@ -1739,9 +1747,12 @@ schedule checker in a run of that row with its own seed.
      - ``top_uniform_crrd_og`` (849) and ``top_iterations_crrd_og`` (749).
    * - mask and resync states
      - ``fault_mask_in_flight`` and ``fault_remask_*`` (mask and unmask by
-       software and automatically), ``fault_mask_count_pending`` (automatic
-       masks with ``AUTO_MASK_LIMIT`` at ``M``), ``fault_r4_two_cms`` (a
-       crossing that is only logged), ``fault_resync_race`` (port and fabric
+       software and automatically), ``fault_mask_count_pending`` and
+       ``fault_mask_count_pending_4`` (automatic masks with
+       ``AUTO_MASK_LIMIT`` at ``M``, so several CMs masked at once and
+       several grants of one IM refused in one cycle),
+       ``fault_mask_sources`` (a software mask and an automatic mask held
+       together), ``fault_r4_two_cms`` (a crossing that is only logged), ``fault_resync_race`` (port and fabric
        scope),
        ``fault_c2_unexpected`` (OM scope), ``fault_resync_parity`` (reply
        timeout and restart) and ``fault_resync_lost_event`` (a restart before
@@ -1757,9 +1768,11 @@ schedule checker in a run of that row with its own seed.
        ``tready`` high in 90% of cycles, ``top_ingress_full`` (every port
        stalled) and ``fault_resync_lost_event``.
    * - ingress backpressure
-     - ``top_ingress_backpressure`` outside reset, and ``top_reset``, which
-       offers a cell while ``s_axis_tready`` is still low after ``rst_n``
-       rises. A VOQ is blocked, and its cells dropped, once it holds as many
+     - ``top_ingress_backpressure`` and ``top_ingress_backpressure_4``
+       outside reset, and ``top_reset``, which offers a cell while
+       ``s_axis_tready`` is still low after ``rst_n`` rises. The cover point
+       ``cg_ingress`` counts only the first two, because it samples outside
+       the port's reset. A VOQ is blocked, and its cells dropped, once it holds as many
        cells as the fuller lane has free unreserved rows, so an ingress port
        can be refused only once a lane has no unreserved row left. When the
        VOQs of an IM fill together, as in ``top_ingress_full`` and
@@ -1770,7 +1783,10 @@ schedule checker in a run of that row with its own seed.
        left. ``top_ingress_backpressure`` reaches that point with 18 VOQs of
        IM 0 in use, and its 19th VOQ fills a lane. A probe run at 16 ports
        ended with 2,046 cells held, one free row per lane, every VOQ blocked
-       and no beat refused, because all 16 VOQs already held cells.
+       and no beat refused, because all 16 VOQs already held cells. So
+       ``top_ingress_backpressure_4`` builds the fabric with 128 cells per IM
+       (``ImCapacity``), where the plan of the test uses up a lane after 12
+       VOQs and port 0 is refused beats for 407 cycles in the simulator.
 
 Formal proofs
 -------------
