@@ -1707,11 +1707,57 @@ on one job. One build of the 16-port top-level testbench was stopped unfinished 
 22 minutes of C++ compilation on one thread. Two later builds of it at
 ``N = M = K = 4`` (``Scheme = 0`` and 2, with two compile jobs each) were
 killed by signal 9 after 57 minutes, in the compilation of their two grouped
-C++ files while the machine was short of memory. So no top-level row has run
-in Verilator with coverage, and no bin of ``cg_phase2``, ``cg_open_grant``,
-``cg_dropped_match``, ``cg_grant_error``, ``cg_mask``, ``cg_auto_mask``,
-``cg_resync``, ``cg_resync_race``, ``cg_egress``, ``cg_stall_length`` or
-``cg_ingress`` has been counted.
+C++ files while the machine was short of memory. A build at
+``N = M = K = 4`` with ``Scheme = 2`` and its C++ grouped into 16 files
+(``--output-groups 16``) then finished in 27.6 minutes, and four rows ran on
+it, each passing and writing its data: ``top_uniform_crrd_og`` (4.5
+minutes), ``top_iterations_crrd_og`` (4.0), ``top_hotspot`` (3.1) and
+``top_om_full_crrd_og`` (2.1). These are the only top-level rows counted so
+far. Their merged bins are given below, without the unit rows.
+
+.. list-table:: Bins of four CRRD-OG rows at 16 ports
+   :header-rows: 1
+
+   * - group
+     - bins hit
+     - bins not hit
+   * - ``cg_matcher``
+     - 26 of 38
+     - ``scheme.crrd``, ``scheme.cmsd``, their eight pairs in
+       ``scheme_x_iterations``, and ``iterations_x_matched`` ``one_x_none``
+       and ``three_x_none``, all hit by the unit rows
+   * - ``cg_phase2``
+     - 10 of 18
+     - ``scheme.crrd``, ``scheme.cmsd`` and their six pairs in
+       ``scheme_x_outcome``
+   * - ``cg_open_grant``
+     - 4 of 4
+     -
+   * - ``cg_dropped_match``
+     - 3 of 3
+     -
+   * - ``cg_grant_error``
+     - 1 of 3
+     - ``one``, ``several``
+   * - ``cg_egress``
+     - 11 of 11
+     -
+   * - ``cg_stall_length``
+     - 4 of 4
+     - (``several_slots`` and ``many_slots`` only in ``top_om_full_crrd_og``)
+   * - ``cg_ingress``
+     - 1 of 2
+     - ``refused``
+   * - ``cg_resync``
+     - 1 of 9
+     - every bin but ``frozen.none``
+   * - ``cg_mask``, ``cg_auto_mask``, ``cg_resync_race``, ``cg_secded``
+     - 0 of 26
+     - all
+
+The bins not hit are the ones expected from rows not yet run in Verilator:
+the CRRD and CMSD builds, ``top_ingress_backpressure_4``, and the fault
+rows, whose testbench does not build there yet.
 
 Cover points
 ~~~~~~~~~~~~
