@@ -1755,6 +1755,10 @@ far. Their merged bins are given below, without the unit rows.
      - 0 of 26
      - all
 
+``top_uniform_crrd_og`` alone hit all four bins of ``cg_open_grant``, all
+three of ``cg_dropped_match`` and all six pairs of ``stalled_x_moving``
+(2,335 open grants, 1,258 taken, 829 dropped matches by its schedule
+checker). ``top_hotspot`` missed only ``dropped.several`` of these.
 The bins not hit are the ones expected from rows not yet run in Verilator:
 the CRRD and CMSD builds, ``top_ingress_backpressure_4``, and the fault
 rows, whose testbench does not build there yet.
