@@ -88,8 +88,10 @@ Not built or not run
   the forced copy of one CM output link onto another in the fault model), so
   its ``ci`` rows give no coverage. The cover groups of phase 2,
   masking, resynchronization and egress and ingress stalls sit in the top
-  level and have no figures yet, because no 16-port top-level build with
-  coverage has finished. The 67 unit rows of the cell buffer and the dispatch
+  level. Their bins have been counted only from four CRRD-OG rows at 16
+  ports, which left 57 of 118 bins unhit, each expected from the CRRD and
+  CMSD builds, the fault rows, ``top_ingress_backpressure_4`` or the unit
+  rows. The 67 unit rows of the cell buffer and the dispatch
   matcher gave 100% of lines and 99.0% of branches of their files, and the
   51 bins of the matcher and buffer cover groups were all hit.
 * The regression holds six 64-port builds (``tb_fabric`` and ``tb_faults``
