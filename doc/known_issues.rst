@@ -87,9 +87,12 @@ Not built or not run
   the verification manual), but most top-level rows have not been run in
   Verilator, and ``tb_faults`` does not build there (Verilator cannot watch
   the forced copy of one CM output link onto another in the fault model), so
-  its 26 ``ci`` rows give no coverage. The cover groups of phase 2,
-  masking, resynchronization and egress stalls sit in the top level and
-  have no figures yet. The 67 unit rows of the cell buffer and the dispatch
+  its ``ci`` rows give no coverage. The cover groups of phase 2,
+  masking, resynchronization and egress and ingress stalls sit in the top
+  level. Their bins have been counted only from four CRRD-OG rows at 16
+  ports, which left 57 of 118 bins unhit, each expected from the CRRD and
+  CMSD builds, the fault rows, ``top_ingress_backpressure_4`` or the unit
+  rows. The 67 unit rows of the cell buffer and the dispatch
   matcher gave 100% of lines and 99.0% of branches of their files, and the
   51 bins of the matcher and buffer cover groups were all hit.
 * The 19 ``ci`` rows at ``N = M = K = 8`` (six builds of ``tb_fabric`` and

@@ -1737,6 +1737,12 @@ them, but only the Verilator data are counted.
      - ``one_cycle``, ``within_slot`` (2 to 7), ``several_slots`` (8 to 63),
        ``many_slots`` (64 or more)
      - length of an egress stall in cycles
+   * - ``cg_ingress.offered_beat``
+     - each ingress port, every cycle with ``s_axis_tvalid`` high outside the
+       port's reset
+     - ``taken``, ``refused``
+     - whether the port took the offered beat, so ``refused`` is a cycle with
+       ``s_axis_tready`` low while a cell waits to enter
 
 Results
 ~~~~~~~
@@ -1882,13 +1888,80 @@ half an hour of all 8 cores, so ``make ci`` is expected to end well after
 its other checks and may come close to an hour. The times of each build and its rows are written to
 ``build/coverage/times.txt`` by every run.
 
+First top-level bins
+~~~~~~~~~~~~~~~~~~~~
+
+Each unit build took 2.5 to 11.5 minutes on one thread of the shared
+machine under the load of other jobs, and the 67 rows took about 15 minutes
+on one job. One build of the 16-port top-level testbench was stopped unfinished after
+22 minutes of C++ compilation on one thread. Two later builds of it at
+``N = M = K = 4`` (``Scheme = 0`` and 2, with two compile jobs each) were
+killed by signal 9 after 57 minutes, in the compilation of their two grouped
+C++ files while the machine was short of memory. A build at
+``N = M = K = 4`` with ``Scheme = 2`` and its C++ grouped into 16 files
+(``--output-groups 16``) then finished in 27.6 minutes, and four rows ran on
+it, each passing and writing its data: ``top_uniform_crrd_og`` (4.5
+minutes), ``top_iterations_crrd_og`` (4.0), ``top_hotspot`` (3.1) and
+``top_om_full_crrd_og`` (2.1). These are the only top-level rows counted so
+far. Their merged bins are given below, without the unit rows.
+
+.. list-table:: Bins of four CRRD-OG rows at 16 ports
+   :header-rows: 1
+
+   * - group
+     - bins hit
+     - bins not hit
+   * - ``cg_matcher``
+     - 26 of 38
+     - ``scheme.crrd``, ``scheme.cmsd``, their eight pairs in
+       ``scheme_x_iterations``, and ``iterations_x_matched`` ``one_x_none``
+       and ``three_x_none``, all hit by the unit rows
+   * - ``cg_phase2``
+     - 10 of 18
+     - ``scheme.crrd``, ``scheme.cmsd`` and their six pairs in
+       ``scheme_x_outcome``
+   * - ``cg_open_grant``
+     - 4 of 4
+     -
+   * - ``cg_dropped_match``
+     - 3 of 3
+     -
+   * - ``cg_grant_error``
+     - 1 of 3
+     - ``one``, ``several``
+   * - ``cg_egress``
+     - 11 of 11
+     -
+   * - ``cg_stall_length``
+     - 4 of 4
+     - (``several_slots`` and ``many_slots`` only in ``top_om_full_crrd_og``)
+   * - ``cg_ingress``
+     - 1 of 2
+     - ``refused``
+   * - ``cg_resync``
+     - 1 of 9
+     - every bin but ``frozen.none``
+   * - ``cg_mask``, ``cg_auto_mask``, ``cg_resync_race``, ``cg_secded``
+     - 0 of 26
+     - all
+
+``top_uniform_crrd_og`` alone hit all four bins of ``cg_open_grant``, all
+three of ``cg_dropped_match`` and all six pairs of ``stalled_x_moving``
+(2,335 open grants, 1,258 taken, 829 dropped matches by its schedule
+checker). ``top_hotspot`` missed only ``dropped.several`` of these.
+The bins not hit are the ones expected from rows not yet run in Verilator:
+the CRRD and CMSD builds, ``top_ingress_backpressure_4``, and the fault
+rows, whose testbench does not build there yet.
+
 Cover points
 ~~~~~~~~~~~~
 
 The test plan's cover points and the ``ci`` rows of ``dv/tests.txt`` that
 drive them are listed below. The rows were matched to the cover points from
-their stimulus. Where a count is given, it was read from the summary of the
-schedule checker in a run of that row with its own seed.
+their stimulus, not from counted bins, since no top-level row has written
+Verilator data yet. Where a count is given, it was read from the summary of
+the schedule checker or the testbench in a simulator run of that row with its
+own seed.
 
 .. list-table::
    :header-rows: 1
@@ -1914,9 +1987,12 @@ schedule checker in a run of that row with its own seed.
      - ``top_uniform_crrd_og`` (849) and ``top_iterations_crrd_og`` (749).
    * - mask and resync states
      - ``fault_mask_in_flight`` and ``fault_remask_*`` (mask and unmask by
-       software and automatically), ``fault_mask_count_pending`` (automatic
-       masks with ``AUTO_MASK_LIMIT`` at ``M``), ``fault_r4_two_cms`` (a
-       crossing that is only logged), ``fault_resync_race`` (port and fabric
+       software and automatically), ``fault_mask_count_pending`` and
+       ``fault_mask_count_pending_4`` (automatic masks with
+       ``AUTO_MASK_LIMIT`` at ``M``, so several CMs masked at once and
+       several grants of one IM refused in one cycle),
+       ``fault_mask_sources`` (a software mask and an automatic mask held
+       together), ``fault_r4_two_cms`` (a crossing that is only logged), ``fault_resync_race`` (port and fabric
        scope),
        ``fault_c2_unexpected`` (OM scope), ``fault_resync_parity`` (reply
        timeout and restart) and ``fault_resync_lost_event`` (a restart before
@@ -1932,9 +2008,11 @@ schedule checker in a run of that row with its own seed.
        ``tready`` high in 90% of cycles, ``top_ingress_full`` (every port
        stalled) and ``fault_resync_lost_event``.
    * - ingress backpressure
-     - ``top_ingress_backpressure`` outside reset, and ``top_reset``, which
-       offers a cell while ``s_axis_tready`` is still low after ``rst_n``
-       rises. A VOQ is blocked, and its cells dropped, once it holds as many
+     - ``top_ingress_backpressure`` and ``top_ingress_backpressure_4``
+       outside reset, and ``top_reset``, which offers a cell while
+       ``s_axis_tready`` is still low after ``rst_n`` rises. The cover point
+       ``cg_ingress`` counts only the first two, because it samples outside
+       the port's reset. A VOQ is blocked, and its cells dropped, once it holds as many
        cells as the fuller lane has free unreserved rows, so an ingress port
        can be refused only once a lane has no unreserved row left. When the
        VOQs of an IM fill together, as in ``top_ingress_full`` and
@@ -1945,7 +2023,10 @@ schedule checker in a run of that row with its own seed.
        left. ``top_ingress_backpressure`` reaches that point with 18 VOQs of
        IM 0 in use, and its 19th VOQ fills a lane. A probe run at 16 ports
        ended with 2,046 cells held, one free row per lane, every VOQ blocked
-       and no beat refused, because all 16 VOQs already held cells.
+       and no beat refused, because all 16 VOQs already held cells. So
+       ``top_ingress_backpressure_4`` builds the fabric with 128 cells per IM
+       (``ImCapacity``), where the plan of the test uses up a lane after 12
+       VOQs and port 0 is refused beats for 407 cycles in the simulator.
 
 Formal proofs
 -------------
