@@ -1264,6 +1264,59 @@ module tb_fabric
     $display("tb: crc routine matches %0d reference cells", count);
   endtask
 
+  // software resyncs under traffic, each broadcast once to the units as written
+  int resync_scope_seen[$];
+  int resync_index_seen[$];
+
+  always @(posedge clk) begin
+    if (!internal_reset && fabric.dut.control.ctrl.resync_update === 1'b1) begin
+      resync_scope_seen.push_back(int'(fabric.dut.control.ctrl.resync_scope));
+      resync_index_seen.push_back(int'(fabric.dut.control.ctrl.resync_index));
+    end
+  end
+
+  task automatic test_resync_software(int slots);
+    int scopes[$];
+    int indexes[$];
+    int expected_scope[$];
+    int expected_index[$];
+    scopes  = '{0, 1, 2, 0, 1, 3, 0, 0};
+    indexes = '{$urandom_range(P - 1), $urandom_range(K - 1), 0, P + $urandom_range(63 - P), K,
+                $urandom_range(P - 1), 1, 2};
+    set_sinks(ReadyRandom, 90);
+    traffic_load = 600;
+    traffic_on = 1;
+    wait_cycles(slots * SlotCycles);
+    foreach (scopes[r]) begin
+      reg_write(AKM_RESYNC_CTRL, 32'((scopes[r] << AKM_RESYNC_SCOPE_SHIFT) | indexes[r]));
+      // an index past the fabric and scope 3 start nothing
+      if ((scopes[r] == 0 && indexes[r] < P) || (scopes[r] == 1 && indexes[r] < K)
+          || scopes[r] == 2) begin
+        expected_scope.push_back(scopes[r]);
+        expected_index.push_back(indexes[r]);
+      end
+      // the last two requests are written back to back
+      if (r != scopes.size() - 2) wait_cycles(slots * SlotCycles);
+    end
+    traffic_on = 0;
+    report_traffic("software resyncs under 60% load");
+    finish_traffic(40000);
+    $display("tb: %0d resync broadcasts seen, %0d expected", resync_scope_seen.size(),
+             expected_scope.size());
+    if (resync_scope_seen.size() != expected_scope.size()) begin
+      tb_fail($sformatf("%0d resync broadcasts, expected %0d", resync_scope_seen.size(),
+                        expected_scope.size()));
+    end
+    foreach (expected_scope[r]) begin
+      if (r >= resync_scope_seen.size()) break;
+      if (resync_scope_seen[r] != expected_scope[r] || resync_index_seen[r] != expected_index[r]) begin
+        tb_fail($sformatf("resync broadcast %0d with scope %0d index %0d, expected %0d %0d", r,
+                          resync_scope_seen[r], resync_index_seen[r], expected_scope[r],
+                          expected_index[r]));
+      end
+    end
+  endtask
+
   string test_name;
 
   initial begin
@@ -1293,6 +1346,7 @@ module tb_fabric
       "ingress_full": test_ingress_full();
       "om_full":    test_om_full(slots ? slots : 300);
       "ingress_backpressure": test_ingress_backpressure();
+      "resync_software": test_resync_software(slots ? slots : 30);
       default:      tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
