@@ -1492,7 +1492,17 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, as
 ``FILE:FIRST[-LAST] | reason`` for lines and branches of an RTL file, or as
 ``GROUP.POINT.BIN | reason`` for a cover bin. An exclusion without a reason
 stops the run. Code is excluded only where the specification makes it
-unreachable, never to reach the target. There are no exclusions.
+unreachable, never to reach the target.
+
+.. list-table:: Line and branch exclusions
+   :header-rows: 1
+
+   * - file and lines
+     - reason
+   * - ``rtl/om/akm_credit_return.sv`` line 117
+     - The default of the resync scope case. The fault manager broadcasts
+       only the scopes port, OM and all, because a RESYNC_CTRL write of
+       scope 3 starts nothing.
 
 Verilator ignores ``binsof`` in a cross, so an ``ignore_bins`` of a cross
 is still counted there. A cross combination that the specification rules
