@@ -734,6 +734,15 @@ Tests
        occupancy of every VOQ and the admission and VOQ limit counters of
        port 0 equal the plan, the waiting cells are admitted after the
        release, every beat offered is taken once, and all checks hold.
+   * - ``resync_software``
+     - 60% uniform load, ``tready`` high in 90% of cycles. Every 30 slots
+       software writes ``RESYNC_CTRL``: one port, one OM, every port, a port
+       past the build, an OM past the build, scope 3, then two ports back to
+       back.
+     - The control bus carries one resync broadcast for each request that
+       names a port or OM inside the build or every port, in the order
+       written and with its scope and index, and none for the others. All
+       checks hold through the freezes and replies.
 
 The random initial state is tested by running ``uniform`` with
 ``--two-state=random:7 --two-state-module akm_fabric``.
@@ -3216,6 +3225,22 @@ and the register description.
        queue, and marked bad from its first beat. Every other claim gives
        one ``lost`` pulse, and a slot with two claims gives one
        ``EvNoticeParity`` as above.
+   * - ``link_receiver_faults``, ``_link0``, ``_late``
+     - ``tb_link_receiver``, as above, links 1, 0 and 3
+     - 150 scenarios of three slots each. Notices claim the link from up to
+       three IMs, some with bad parity. A cell is present or not, from a
+       claiming IM or another one, with a sideband fault on one beat (bad
+       parity, ``valid`` low, ``first`` high or another source), a poisoned
+       beat or a bad CRC, and a stray ``first`` may follow in the next
+       slot's beat-0 cycle or outside it. One scenario in ten is a burst of
+       misaligned starts over three slots of double claims, which makes
+       events wait and some get lost. The testbench predicts from the rules
+       of the port description every event (code, detail, slot), the
+       events lost in each cycle, every charge, ``resync_module``, the
+       ``lost`` and ``arrived`` pulses and every written cell with its bad
+       mark, and compares them cycle by cycle. The cell CRC comes from a
+       bit-serial reference. Link 0 adds the notice parity events and
+       link 3 the late cell, whose beat 0 falls after the next notices.
    * - ``event_merge_4``, ``event_merge_3``
      - ``tb_event_merge``, the event merge with 4 and 3 sources
      - Every source offers an event in every cycle for 64 cycles. The merged
