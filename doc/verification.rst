@@ -1542,6 +1542,11 @@ unreachable, never to reach the target.
      - The default of the resync scope case. The fault manager broadcasts
        only the scopes port, OM and all, because a ``RESYNC_CTRL`` write of
        scope 3 starts nothing.
+   * - ``rtl/im/akm_ingress_port.sv`` 408 and 409
+     - The loss of a check event. The event queue of the port holds at most
+       two events and gives one up in every cycle before the new ones are
+       pushed, and the check event is pushed first, so it always finds
+       room.
 
 Verilator ignores ``binsof`` in a cross, so an ``ignore_bins`` of a cross
 is still counted there. A cross combination that the specification rules
