@@ -1410,10 +1410,40 @@ of ``$urandom`` differs between the two simulators for the same seed, so
 random traffic and its figures differ while the verdict is expected to
 agree.
 
-The rows below were built with the options of ``make coverage`` and run in
-Verilator, and run again in the simulator after the fixes. Every other row of
-the four top-level testbenches and of ``tb_admission`` has not been run in
-Verilator.
+The APB model fix was also checked in Verilator on a small testbench of the
+APB model alone, where back-to-back indirect reads now give the bus of the
+simulator.
+
+The bound credit pair checker, the VOQ order checker (which takes the IM
+link interfaces as a port, because Verilator 5.052 does not resolve
+``link[r]`` by upward name) and the rows added with them were then built and
+run in Verilator. The checkers are listed once, in ``dv/bind/checkers.f``,
+which every top-level file list includes. Each build below used the options
+of ``make coverage`` with two compile jobs, and each row ran the built model
+directly with the plusargs and seed of its row. The builds shared 8 cores
+and 23 GB with about ten other Verilator builds. The memory of the machine
+ran out, the first two builds were stopped after 58 minutes, and both were
+finished from their objects, so their times are the sum of the two parts.
+A row of ``tb_fabric`` took 1 to 8 minutes in Verilator, about 22 simulated
+cycles a second under that load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - rows
+     - build time
+   * - ``tb_admission``, ``N = M = K = 3``, ``Scheme = 0``
+     - ``admission_voq_limit``, ``admission_quiet_reset``
+     - 72 minutes
+   * - ``tb_fabric``, ``N = M = K = 4``, ``Scheme = 0``
+     - ``top_single_4``, ``top_reset``, ``top_errors_4``,
+       ``top_uniform_crrd``, ``top_uniform_random_init``,
+       ``top_iterations_crrd``, ``top_ingress_full``, ``top_om_full_crrd``
+     - 81 minutes
+   * - ``tb_registers``, ``N = M = K = 4``, ``Scheme = 0``
+     - ``top_reset_irq``, ``top_registers_crrd``, ``top_reset_crrd``
+     - 36 minutes, with the wait for a free build slot
 
 .. list-table::
    :header-rows: 1
@@ -1421,49 +1451,54 @@ Verilator.
    * - row
      - Verilator
      - simulator
-   * - ``model_examples``, ``model_faults``
+   * - ``admission_voq_limit``, ``admission_quiet_reset``
+     - pass (840 and 75 cycles)
+     - pass, run again after the file list change (840 and 75 cycles)
+   * - ``top_single_4``
+     - pass (zero-load latency 46 cycles, 144 counters compared without a
+       mismatch)
+     - pass in the regression before these changes, not run again
+   * - ``top_reset``
+     - pass (APB read 6 and first ingress beat 5 cycles after ``rst_n``
+       rose)
+     - pass in the regression before these changes, not run again
+   * - ``top_errors_4``, ``top_uniform_crrd``, ``top_uniform_random_init``
      - pass
-     - pass
-   * - ``model_throughput_crrd``, ``_cmsd``, ``_crrd_og``
-     - pass (94.55%, 94.90% and 94.99% delivered)
-     - not run again
-   * - ``mutant_grant_check_crrd``, ``_crrd_og``, ``mutant_double_claim``,
-       ``mutant_wrong_source``, ``mutant_event_merge_4``, ``_3``
-     - pass
-     - pass
-   * - ``top_reset`` before the source model fix
-     - fail, 2,310 admissions for the wrong VOQ
-     - pass
-   * - ``top_single_4`` after the source model fix, before the APB model
-       fix
-     - fail, the same missing ``pready`` while the counters are read after
-       every cell was delivered
-     - pass
-   * - ``top_reset`` after the source model fix, before the APB model fix
-     - fail, no ``pready`` for an ``IND_ADDR`` write while the counters are
-       read at the end. The traffic before and after the reset passed every
-       scoreboard and checker, with the reset figures of the simulator (APB
-       read 6 and first ingress beat 5 cycles after ``rst_n`` rose).
-     - pass
-   * - ``top_uniform_crrd``, ``top_errors_4`` after both fixes
-     - pass
-     - pass
-   * - ``top_single_4``, ``top_reset`` after both fixes
-     - pass (zero-load latency 46 cycles, APB read 6 and first ingress beat
-       5 cycles after ``rst_n`` rose, 144 counters compared without a
-       mismatch in each)
-     - pass, with the same figures
-   * - every row of ``tb_faults``
-     - does not build (see below)
-     - pass at ``N = M = K = 4``, and ``fault_lost_events_8``,
-       ``fault_cm_failure_log`` and ``fault_mask_count_pending`` at
-       ``N = M = K = 8``
+     - pass in the regression before these changes, not run again
+   * - ``top_iterations_crrd``
+     - pass (1,896 to 2,190 dispatches compared by the model per step of
+       150 slots, without a mismatch)
+     - pass in the regression before these changes, not run again
+   * - ``top_ingress_full``
+     - pass (IM 0 holds 1,824 cells against the bound of 1,820, 1,088
+       dropped at the limit, no ingress beat refused, as in the simulator)
+     - pass in the regression before these changes, not run again
+   * - ``top_om_full_crrd``
+     - pass (3,005 lane-cycles of OM 1 full during the stall, 3,309 in all)
+     - pass in the regression before these changes, not run again
+   * - ``top_registers_crrd``
+     - pass (1,654 register accesses, 675 unmapped and 48 misaligned
+       addresses refused)
+     - pass in the regression before these changes, not run again
+   * - ``top_reset_crrd``, ``top_reset_irq``
+     - pass (first free cycle 5 cycles after ``rst_n`` rose after every
+       reset, no transfer during reset)
+     - pass in the regression before these changes, not run again
 
-The APB model fix was also checked in Verilator on a small testbench of the
-APB model alone, where back-to-back indirect reads now give the bus of the
-simulator. ``tb_fabric`` at ``N = M = K = 4`` with ``Scheme = 0`` took about
-33 minutes to build under the load of other jobs and 9 minutes with less
-load.
+No verdict differed. Two counts that no check uses did: in both
+``tb_admission`` rows the credit pair checker counted 27 more checked cycles
+in Verilator (one cycle of all 27 pairs), and in ``admission_quiet_reset``
+the schedule checker compared 66 link slots in Verilator and 63 in the
+simulator. The cause has not been found.
+
+The following rows at 16 ports or fewer have not been run in Verilator,
+because their builds were not made: ``top_uniform_cmsd``, ``top_stall`` and
+``top_iterations_cmsd`` (``Scheme = 1``), ``top_uniform_crrd_og``,
+``top_hotspot``, ``top_iterations_crrd_og`` and ``top_om_full_crrd_og``
+(``Scheme = 2``), ``top_errors_3`` (``N = M = K = 3``), every row of
+``tb_examples``, ``top_registers_cmsd``, ``top_reset_cmsd``,
+``top_registers_crrd_og``, ``top_reset_crrd_og`` and ``admission_clean_log_crrd_og``. The
+rows at 64 ports are not built in Verilator.
 
 ``tb_faults`` does not build in Verilator 5.052. The fault model forces a
 CM output link with the value of another CM output link to copy cells
