@@ -1457,35 +1457,37 @@ cycles a second under that load.
    * - ``top_single_4``
      - pass (zero-load latency 46 cycles, 144 counters compared without a
        mismatch)
-     - pass in the regression before these changes, not run again
+     - pass, run again after the file list change
    * - ``top_reset``
      - pass (APB read 6 and first ingress beat 5 cycles after ``rst_n``
        rose)
-     - pass in the regression before these changes, not run again
+     - pass, run again after the file list change
    * - ``top_errors_4``, ``top_uniform_crrd``, ``top_uniform_random_init``
      - pass
-     - pass in the regression before these changes, not run again
+     - pass, run again after the file list change
    * - ``top_iterations_crrd``
      - pass (1,896 to 2,190 dispatches compared by the model per step of
        150 slots, without a mismatch)
-     - pass in the regression before these changes, not run again
+     - pass, run again after the file list change
    * - ``top_ingress_full``
      - pass (IM 0 holds 1,824 cells against the bound of 1,820, 1,088
        dropped at the limit, no ingress beat refused, as in the simulator)
-     - pass in the regression before these changes, not run again
+     - pass, run again after the file list change
    * - ``top_om_full_crrd``
      - pass (3,005 lane-cycles of OM 1 full during the stall, 3,309 in all)
-     - pass in the regression before these changes, not run again
+     - pass, run again after the file list change
    * - ``top_registers_crrd``
      - pass (1,654 register accesses, 675 unmapped and 48 misaligned
        addresses refused)
-     - pass in the regression before these changes, not run again
+     - pass, run again after the file list change
    * - ``top_reset_crrd``, ``top_reset_irq``
      - pass (first free cycle 5 cycles after ``rst_n`` rose after every
        reset, no transfer during reset)
-     - pass in the regression before these changes, not run again
+     - pass, run again after the file list change
 
-No verdict differed. Two counts that no check uses did: in both
+No verdict differed. The figures in parentheses were the same in the
+simulator, except the counts of the random traffic in ``top_om_full_crrd``.
+Two counts that no check uses did: in both
 ``tb_admission`` rows the credit pair checker counted 27 more checked cycles
 in Verilator (one cycle of all 27 pairs), and in ``admission_quiet_reset``
 the schedule checker compared 66 link slots in Verilator and 63 in the
