@@ -1486,7 +1486,9 @@ cycles a second under that load.
      - pass, run again after the file list change
 
 No verdict differed. The figures in parentheses were the same in the
-simulator, except the counts of the random traffic in ``top_om_full_crrd``.
+simulator, except the counts of the random traffic in
+``top_iterations_crrd`` (1,856 to 2,167 dispatches per step there) and
+``top_om_full_crrd``.
 Two counts that no check uses did: in both
 ``tb_admission`` rows the credit pair checker counted 27 more checked cycles
 in Verilator (one cycle of all 27 pairs), and in ``admission_quiet_reset``
