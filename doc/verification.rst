@@ -1444,18 +1444,13 @@ The options of the test table map to Verilator as follows.
        ``--x-assign unique --x-initial unique``, so every register of the
        model starts random, not only those of ``M``
 
-Coverage in make ci
-~~~~~~~~~~~~~~~~~~~
+Coverage and make ci
+~~~~~~~~~~~~~~~~~~~~
 
-``make ci`` starts ``make coverage`` at the lowest scheduling priority
-(``nice -n 19``) beside lint, elab, formal, test and mutants, which run in
-order at normal priority. Coverage therefore takes the processors that the
-other checks leave idle, most of all during the three 64-port throughput
-rows at the end of ``make test``, each of which holds one processor for 11
-to 15 minutes, and it slows the other checks very little. Its output goes
-to ``build/coverage.log``, whose last 100 lines are printed at the end.
-``make ci`` fails when either side fails, and waits for coverage even when
-a check has failed.
+``make coverage`` is not part of ``make ci``. Its builds and runs were
+estimated at about four processor hours (see Run time), which does not fit
+the half hour that ``make ci`` aims at, even beside the other checks at the
+lowest priority, so it runs as a target of its own.
 
 Testbenches in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~
