@@ -1351,7 +1351,7 @@ Testbenches in Verilator
 
 The top-level, register, worked-example, fault, model and mutant testbenches
 are written to give the same result in Verilator 5.052 as in the simulator.
-Seven differences were found and removed. One more keeps ``tb_faults`` from
+Seven differences were found and removed. An eighth kept ``tb_faults`` from
 building, as described below the results.
 
 .. list-table::
@@ -1455,11 +1455,19 @@ Verilator.
        5 cycles after ``rst_n`` rose, 144 counters compared without a
        mismatch in each)
      - pass, with the same figures
-   * - every row of ``tb_faults``
+   * - every row of ``tb_faults`` before the fault model fix
      - does not build (see below)
      - pass at ``N = M = K = 4``, and ``fault_lost_events_8``,
        ``fault_cm_failure_log`` and ``fault_mask_count_pending`` at
        ``N = M = K = 8``
+   * - the 18 rows of ``tb_faults`` at ``N = M = K = 4`` with
+       ``Scheme = 0`` after the fault model fix
+     - pass
+     - ``fault_c2_unexpected`` pass, the others not run again
+   * - ``fault_og_emptied``, ``fault_r3_og_frozen``,
+       ``fault_secded_crrd_og`` (``Scheme = 2``) after the fault model fix
+     - not run, the build had not finished
+     - not run again
 
 The APB model fix was also checked in Verilator on a small testbench of the
 APB model alone, where back-to-back indirect reads now give the bus of the
@@ -1467,11 +1475,24 @@ simulator. ``tb_fabric`` at ``N = M = K = 4`` with ``Scheme = 0`` took about
 33 minutes to build under the load of other jobs and 9 minutes with less
 load.
 
-``tb_faults`` does not build in Verilator 5.052. The fault model forces a
-CM output link with the value of another CM output link to copy cells
-(``copy_cells``), and Verilator refuses a force whose value is read through
-the same interface array (``Cannot detect changes on expression of complex
-type 'VlForceVec'``). No fix has been made.
+``tb_faults`` did not build in Verilator 5.052. To copy cells
+(``copy_cells``), the fault model forced one CM output link with the value
+of another, read through the same interface array. Verilator takes the
+forced array as a combinational loop and refuses the force (``Cannot detect
+changes on expression of complex type 'VlForceVec'``). The copy is now forced
+from the crossbar output registers that drive the source link. They hold the
+link's value in every cycle, so the copied beats reach the target in the
+same cycles as before. The notice fault forced the notice parity with its
+own inverse, so the forced value depended on itself, and it now takes the
+inverse into a variable first. No other force of the model had to change.
+With the options of ``make coverage`` the model at ``N = M = K = 4`` with
+``Scheme = 0`` took about 22 minutes to build under the load of other jobs
+(3.5 minutes of front end and 18 minutes of C++ on two jobs), and the
+``Scheme = 2`` build had not finished after 45 minutes. A row ran in 30
+seconds to 10 minutes. The rows at ``N = M = K = 8`` were not built in
+Verilator. Only ``fault_c2_unexpected`` uses the copy, and no row corrupts
+a notice, so of the ``Scheme = 0`` rows only ``fault_c2_unexpected`` was run
+again in the simulator.
 
 In the simulator, every row of the four top-level testbenches at
 ``N = M = K = 3`` and 4 passed after the source model fix, as did every row
