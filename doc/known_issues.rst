@@ -84,9 +84,9 @@ Not built or not run
   ``make ci``. The top-level testbenches no longer differ between Verilator
   and the simulator in the rows run so far (see Testbenches in Verilator in
   the verification manual), but most top-level rows have not been run in
-  Verilator. The 18 ``tb_faults`` rows at ``N = M = K = 4`` with
-  ``Scheme = 0`` pass there, and its other rows have not been run in
-  Verilator. The cover groups of phase 2,
+  Verilator. The 21 ``tb_faults`` rows at ``N = M = K = 4`` pass there, and
+  its rows at ``N = M = K = 8`` have not been built in Verilator. The cover
+  groups of phase 2,
   masking, resynchronization and egress stalls sit in the top level and
   have no figures yet. The 67 unit rows of the cell buffer and the dispatch
   matcher gave 100% of lines and 99.0% of branches of their files, and the

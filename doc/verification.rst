@@ -1466,8 +1466,8 @@ Verilator.
      - ``fault_c2_unexpected`` pass, the others not run again
    * - ``fault_og_emptied``, ``fault_r3_og_frozen``,
        ``fault_secded_crrd_og`` (``Scheme = 2``) after the fault model fix
-     - not run, the build had not finished
-     - not run again
+     - pass
+     - pass
 
 The APB model fix was also checked in Verilator on a small testbench of the
 APB model alone, where back-to-back indirect reads now give the bus of the
@@ -1487,12 +1487,12 @@ own inverse, so the forced value depended on itself, and it now takes the
 inverse into a variable first. No other force of the model had to change.
 With the options of ``make coverage`` the model at ``N = M = K = 4`` with
 ``Scheme = 0`` took about 22 minutes to build under the load of other jobs
-(3.5 minutes of front end and 18 minutes of C++ on two jobs), and the
-``Scheme = 2`` build had not finished after 45 minutes. A row ran in 30
-seconds to 10 minutes. The rows at ``N = M = K = 8`` were not built in
+(3.5 minutes of front end and 18 minutes of C++ on two jobs), and with
+``Scheme = 2`` 46 minutes (6 minutes of front end and 40 of C++) under
+heavier load. A row ran in 30 seconds to 10 minutes. The rows at ``N = M = K = 8`` were not built in
 Verilator. Only ``fault_c2_unexpected`` uses the copy, and no row corrupts
 a notice, so of the ``Scheme = 0`` rows only ``fault_c2_unexpected`` was run
-again in the simulator.
+again in the simulator, with the three ``Scheme = 2`` rows.
 
 In the simulator, every row of the four top-level testbenches at
 ``N = M = K = 3`` and 4 passed after the source model fix, as did every row
