@@ -1351,8 +1351,9 @@ Testbenches in Verilator
 
 The top-level, register, worked-example, fault, model and mutant testbenches
 are written to give the same result in Verilator 5.052 as in the simulator.
-Seven differences were found and removed. An eighth kept ``tb_faults`` from
-building, as described below the results.
+Eight differences were found and removed. The first seven are listed
+below, and the eighth, which kept ``tb_faults`` from building, is described
+below the results.
 
 .. list-table::
    :header-rows: 1
