@@ -80,21 +80,22 @@ Failing tests
 Not built or not run
 --------------------
 
-* ``make coverage`` runs beside the other checks of ``make ci`` but has not
-  completed a full run. From the 16-port build measured, it needs about four
-  processor hours, so ``make ci`` may take close to an hour. The top-level testbenches no longer differ between Verilator
-  and the simulator in the rows run so far (see Testbenches in Verilator in
-  the verification manual), but most top-level rows have not been run in
-  Verilator, and ``tb_faults`` does not build there (Verilator cannot watch
-  the forced copy of one CM output link onto another in the fault model), so
-  its ``ci`` rows give no coverage. The cover groups of phase 2,
-  masking, resynchronization and egress and ingress stalls sit in the top
-  level. Their bins have been counted only from four CRRD-OG rows at 16
-  ports, which left 57 of 118 bins unhit, each expected from the CRRD and
-  CMSD builds, the fault rows, ``top_ingress_backpressure_4`` or the unit
-  rows. The 67 unit rows of the cell buffer and the dispatch
-  matcher gave 100% of lines and 99.0% of branches of their files, and the
-  51 bins of the matcher and buffer cover groups were all hit.
+* ``make coverage`` is not part of ``make ci`` and has not completed a full
+  run. From the 16-port build measured, it needs about four processor
+  hours, which does not fit the half hour that ``make ci`` aims at. The
+  top-level testbenches give the same verdicts in Verilator as in the
+  simulator in every row run there (see Testbenches in Verilator in the
+  verification manual): the 21 ``tb_faults`` rows at ``N = M = K = 4`` and
+  13 rows of ``tb_fabric``, ``tb_registers`` and ``tb_admission``. The other
+  top-level rows at 16 ports or fewer have not been run in Verilator. The
+  cover groups of phase 2, masking, resynchronization and egress and
+  ingress stalls sit in the top level. Their bins have been counted only
+  from four CRRD-OG rows at 16 ports, which left 57 of 118 bins unhit, each
+  expected from the CRRD and CMSD builds, the fault rows,
+  ``top_ingress_backpressure_4`` or the unit rows. The 67 unit rows of the
+  cell buffer and the dispatch matcher gave 100% of lines and 99.0% of
+  branches of their files, and the 51 bins of the matcher and buffer cover
+  groups were all hit.
 * The 19 ``ci`` rows at ``N = M = K = 8`` (six builds of ``tb_fabric`` and
   ``tb_faults``) are left out of coverage, because their Verilator builds
   would not fit the time of ``make ci``, so logic that only they reach
