@@ -9,6 +9,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 PASS_LINE = re.compile(r"^\s*(TEST PASSED|PASS)\b", re.MULTILINE)
@@ -34,16 +35,30 @@ def parse_table(path, selected):
     return rows
 
 
+# A 64-port row holds about 3 GB, so at most six run at once to stay inside
+# the memory of the 8-core machine, where eight at once were seen to run out.
+LARGE_ROWS = threading.BoundedSemaphore(6)
+
+
+def large(row):
+    return "N=8" in row["options"]
+
+
 def run_row(row, simulate, log_dir, timeout):
     log = log_dir / f"{row['name']}.log"
     command = [simulate, "--filelist", row["filelist"], "--top", row["top"], "--log", str(log)]
     command += row["options"]
+    if large(row):
+        LARGE_ROWS.acquire()
     start = time.monotonic()
     try:
         status = subprocess.run(command, timeout=timeout).returncode
         timed_out = False
     except subprocess.TimeoutExpired:
         status, timed_out = -1, True
+    finally:
+        if large(row):
+            LARGE_ROWS.release()
     seconds = time.monotonic() - start
     text = log.read_text(errors="replace") if log.exists() else ""
     passed = (status == 0 and not timed_out and PASS_LINE.search(text) is not None
