@@ -95,7 +95,11 @@ Not built or not run
   ``top_ingress_backpressure_4`` or the unit rows. The 67 unit rows of the
   cell buffer and the dispatch matcher gave 100% of lines and 99.0% of
   branches of their files, and the 51 bins of the matcher and buffer cover
-  groups were all hit.
+  groups were all hit. No data seen so far reaches the ingress port's
+  branch for two staging cells waiting at 16 ports, two lines after it
+  that may be unreachable, or the saturation of the watchdog counter
+  (65,535 slots). The exclusion of ``class_code`` in the fault manager was
+  inferred from every line reading zero, not from fault-testbench data.
 * The 19 ``ci`` rows at ``N = M = K = 8`` (six builds of ``tb_fabric`` and
   ``tb_faults``) are left out of coverage, because their Verilator builds
   would not fit the time of ``make ci``, so logic that only they reach
@@ -124,6 +128,11 @@ Not built or not run
 * The whole ``make formal`` target, which starts 53 tasks at once, has not
   run with the progress and the CMSD and CRRD-OG order tasks in it. Each of
   its files was run alone.
+* In both ``tb_admission`` rows the credit pair checker counts 27 more
+  checked cycles in Verilator than in the simulator. No check depends on
+  the count, and the cause was not found.
+* The simulator warns that the ``rx`` modport port of the VOQ order checker
+  is bound to the ``tx`` interface array of the IM.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
   slot ``S+3``.
 * In the last ``make test`` before this landing, ``top_throughput_crrd_og``
