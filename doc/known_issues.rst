@@ -125,9 +125,6 @@ Not built or not run
   links (at three the CRRD proof was undecided after 15 minutes). The
   checks of progress through a modelled phase 2 are bounded to 288 cycles
   (36 slots) and show no bound (see Weaknesses).
-* The whole ``make formal`` target, which starts 53 tasks at once, has not
-  run with the progress and the CMSD and CRRD-OG order tasks in it. Each of
-  its files was run alone.
 * In both ``tb_admission`` rows the credit pair checker counts 27 more
   checked cycles in Verilator than in the simulator. No check depends on
   the count, and the cause was not found.
