@@ -136,7 +136,8 @@ Not built or not run
   ran past its 30-minute row limit with no verdict and no error in its log,
   using about 25 minutes of processor time where the CRRD and CMSD rows
   used about 14 and the same row had passed in 11 minutes in the run
-  before. The cause was not found. The row limit is now an hour.
+  before. The cause was not found. The row limit is now an hour. In the
+  ``make ci`` before this landing the row took 13.5 minutes.
 * ``make survivors``, which proves 22 one-line changes of the matcher
   equivalent, is not part of ``make ci`` (26 minutes on two jobs).
 * The 64-port fill test reaches the fill level that the lane-headroom rule
