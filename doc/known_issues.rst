@@ -86,8 +86,12 @@ Not built or not run
   top-level testbenches give the same verdicts in Verilator as in the
   simulator in every row run there (see Testbenches in Verilator in the
   verification manual): the 21 ``tb_faults`` rows at ``N = M = K = 4`` and
-  13 rows of ``tb_fabric``, ``tb_registers`` and ``tb_admission``. The other
-  top-level rows at 16 ports or fewer have not been run in Verilator. The
+  13 rows of ``tb_fabric``, ``tb_registers`` and ``tb_admission``. A
+  ``make coverage`` run on the landed tree, stopped unfinished after 14 of
+  its 36 builds, passed 37 top-level rows there (CRRD, CMSD and CRRD-OG
+  fabric, register, control-path and fault rows) and 35 unit rows, and no
+  row failed. The other top-level rows at 16 ports or fewer have not been
+  run in Verilator. The
   cover groups of phase 2, masking, resynchronization and egress and
   ingress stalls sit in the top level. Their bins have been counted only
   from four CRRD-OG rows at 16 ports, which left 57 of 118 bins unhit, each
