@@ -208,8 +208,8 @@ through its event, which can be lost. The bit is registered in the cycle after
 detection and passes the module's event merge in one more cycle. For a
 detection in cycle ``c`` the request is held pending in the fault manager from
 cycle ``c + 3`` until a broadcast covers it, and that broadcast is in cycle
-``c + 4`` unless requests ahead of it are pending or the port is busy (see
-below). Slot ``t`` is the slot of the broadcast cycle.
+``c + 4`` unless it waits for a busy port or for other requests (see Service
+order). Slot ``t`` is the slot of the broadcast cycle.
 
 .. list-table::
    :header-rows: 1
@@ -247,11 +247,8 @@ of cycle ``x + 2``. With 8 IMs the last reply is on the bus in cycle 5 of slot
 A port is busy from the broadcast in slot ``t`` to the end of slot
 ``t + 6``, in which every IM applies the last reply, and the fault manager
 broadcasts nothing that covers a busy port. Broadcasts that cover one port
-are therefore at least 7 slots apart. A request for a busy port stays
-pending and is broadcast in the first cycle after the port's window in
-which nothing ahead of it is pending. A pending OM or fabric request waits
-until every port that it covers is free, and the port requests that it
-covers wait with it, so it cannot be starved. The spacing keeps the 2-bit
+are therefore at least 7 slots apart, and a request for a busy port stays
+pending until the port's window has ended. The spacing keeps the 2-bit
 epochs from wrapping. Four more resynchronizations behind one whose replies
 are still due would bring an IM back to that reply's epoch, and the IM
 would take the stale reply, unfreeze and ignore the later one, losing the
@@ -271,6 +268,75 @@ one per cycle, and the last of them can come as late as cycle 4 of slot
 ``S+3``.
 A snapshot taken earlier would return such a credit twice, once in the reply
 and once as a credit of the new epoch.
+
+Service order
+~~~~~~~~~~~~~
+
+The fault manager broadcasts at most one resynchronization per cycle. A
+pending request is eligible when every port that it covers is free and no
+pending wider request covers it. A pending fabric request thus holds back
+every other request, and a pending OM request holds back the port requests
+of its OM. The requests held back are covered by the wider broadcast, and
+no new window starts on the ports of the wider request while it waits, so
+it cannot be starved.
+
+Of the eligible requests, the fabric request is broadcast first, then an OM
+request, then a port request. The OM requests and the port requests are
+each served round robin from a pointer of their own. The request broadcast
+is the first eligible one at or after the pointer, counting upwards and
+wrapping from the highest index to 0, and the pointer then moves to the
+index after it. Both pointers are 0 after reset and move only on a
+broadcast of their own scope. The index of a port is the egress fabric port
+``p = j*N + h`` and that of an OM is ``j``.
+
+A request that becomes pending in cycle ``p`` is broadcast in cycle
+``p + B`` at the latest, whatever the other requests do, including every
+other port and OM requesting again as soon as it is served. In the table,
+``K`` is the number of OMs and ``N`` the number of ports per OM, and
+``W`` = 56 cycles is the longest time from a broadcast to the next one that
+may cover the same port (cycle 0 of slot ``t`` to cycle 0 of slot
+``t + 7``). The last column is the largest difference between the slot of
+the broadcast and the slot in which the request became pending.
+
+.. list-table:: Longest wait of a pending request
+   :header-rows: 1
+
+   * - request
+     - ``B`` in cycles
+     - ``B`` at ``N = K = 8``
+     - slots at ``N = K = 8``
+   * - fabric
+     - ``W``
+     - 56
+     - 7
+   * - OM, with no fabric request pending while it waits
+     - ``W + K - 1``
+     - 63
+     - 8
+   * - OM
+     - ``2W + K - 2``
+     - 118
+     - 15
+   * - port, with no OM or fabric request that covers it pending while it
+       waits
+     - ``W + N*K + K - 2``
+     - 126
+     - 16
+   * - port
+     - ``3W + N*K + 2K - 5``
+     - 243
+     - 31
+
+A port request waits at most ``W - 1`` cycles for the window of its port.
+While it is eligible, the pointer reaches it after at most one broadcast of
+every other port, and an OM broadcast leaves the ports of its OM busy for
+at least 49 cycles, so another OM and its ports take at most ``N + 1``
+broadcasts before it. An OM request waits at most ``W - 1`` cycles for the
+windows of its ports, because no port broadcast starts on them while it is
+pending, and then for at most ``K - 1`` other OMs. A fabric request waits
+at most ``W - 1`` cycles. A wider request that becomes pending in the last
+cycle before a narrower one would be broadcast holds it back and adds its
+own wait, which gives the longer bounds.
 
 Starvation watchdog
 -------------------
