@@ -48,6 +48,7 @@ module akm_fault_manager_checker
     input logic [    Modules-1:0] module_served,
     input logic [    Modules-1:0] module_new,
     input logic                   all_pending,
+    input logic                   all_new,
 
     input logic                                resync_update,
     input resync_scope_e                       resync_scope,
@@ -232,6 +233,123 @@ module akm_fault_manager_checker
   c_resync_spaced :
   cover property ((covered & recent) != '0);
 
+  // Every request is broadcast within its bound from the cycle in which it becomes pending.
+  // The record is kept from the request inputs and the broadcasts alone. A broadcast covers
+  // the requests pending in the cycle before it, so a request that becomes pending in the
+  // cycle of a broadcast waits for the next one.
+  localparam int WindowCycles = ResyncSpacing * SlotCycles;
+  localparam int FabricWait = WindowCycles;
+  localparam int ModuleAloneWait = WindowCycles + Modules - 1;
+  localparam int ModuleWait = 2 * WindowCycles + Modules - 2;
+  localparam int PortAloneWait = WindowCycles + FabricPorts + Modules - 2;
+  localparam int PortWait = 3 * WindowCycles + FabricPorts + 2 * Modules - 5;
+  localparam int WaitWidth = $clog2(PortWait + 2);
+
+  typedef logic [WaitWidth-1:0] wait_t;
+
+  logic  [    Modules-1:0] module_covered;
+  logic                    all_covered;
+  logic  [FabricPorts-1:0] port_fresh;
+  logic  [FabricPorts-1:0] port_waiting;
+  logic  [FabricPorts-1:0] port_overtaken;
+  logic  [FabricPorts-1:0] port_wider;
+  wait_t [FabricPorts-1:0] port_age;
+  logic  [    Modules-1:0] module_fresh;
+  logic  [    Modules-1:0] module_waiting;
+  logic  [    Modules-1:0] module_overtaken;
+  wait_t [    Modules-1:0] module_age;
+  logic                    all_fresh;
+  logic                    all_waiting;
+  wait_t                   all_age;
+
+  logic                    all_pending_now;
+
+  assign all_covered = resync_update && (resync_scope == ResyncAll);
+  assign all_pending_now = all_fresh || (all_waiting && !all_covered);
+
+  always_comb begin
+    for (int om = 0; om < Modules; om++) begin
+      module_covered[om] = resync_update && ((resync_scope == ResyncAll)
+          || (resync_scope == ResyncModule && int'(resync_index) == om));
+    end
+    for (int port = 0; port < FabricPorts; port++) begin
+      port_wider[port] = module_fresh[port/Ports]
+          || (module_waiting[port/Ports] && !module_covered[port/Ports]) || all_pending_now;
+    end
+  end
+
+  function automatic wait_t aged(input logic remaining, input logic fresh, input wait_t age);
+    if (remaining) return (age == '1) ? age : age + 1'b1;
+    return fresh ? wait_t'(1) : '0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      port_fresh       <= '0;
+      port_waiting     <= '0;
+      port_overtaken   <= '0;
+      port_age         <= '0;
+      module_fresh     <= '0;
+      module_waiting   <= '0;
+      module_overtaken <= '0;
+      module_age       <= '0;
+      all_fresh        <= 1'b0;
+      all_waiting      <= 1'b0;
+      all_age          <= '0;
+    end else begin
+      port_fresh   <= port_new;
+      module_fresh <= module_new;
+      all_fresh    <= all_new;
+      for (int port = 0; port < FabricPorts; port++) begin
+        port_waiting[port] <= (port_waiting[port] && !covered[port]) || port_fresh[port];
+        port_age[port] <= aged(
+            port_waiting[port] && !covered[port], port_fresh[port], port_age[port]
+        );
+        port_overtaken[port] <= (port_wider[port]
+            && (port_fresh[port] || (port_waiting[port] && !covered[port])))
+            || (port_overtaken[port] && port_waiting[port] && !covered[port]);
+      end
+      for (int om = 0; om < Modules; om++) begin
+        module_waiting[om] <= (module_waiting[om] && !module_covered[om]) || module_fresh[om];
+        module_age[om] <= aged(
+            module_waiting[om] && !module_covered[om], module_fresh[om], module_age[om]
+        );
+        module_overtaken[om] <= (all_pending_now
+            && (module_fresh[om] || (module_waiting[om] && !module_covered[om])))
+            || (module_overtaken[om] && module_waiting[om] && !module_covered[om]);
+      end
+      all_waiting <= (all_waiting && !all_covered) || all_fresh;
+      all_age     <= aged(all_waiting && !all_covered, all_fresh, all_age);
+    end
+  end
+
+  for (genvar port = 0; port < FabricPorts; port++) begin : g_port_wait
+    a_port_wait :
+    assert property (port_waiting[port] && !covered[port]
+                     |-> int'(port_age[port])
+                         < ((port_overtaken[port] || port_wider[port]) ? PortWait : PortAloneWait));
+  end
+
+  for (genvar om = 0; om < Modules; om++) begin : g_module_wait
+    a_module_wait :
+    assert property (module_waiting[om] && !module_covered[om]
+                     |-> int'(module_age[om])
+                         < ((module_overtaken[om] || all_pending_now) ?
+                            ModuleWait : ModuleAloneWait));
+  end
+
+  a_fabric_wait :
+  assert property (all_waiting && !all_covered |-> int'(all_age) < FabricWait);
+
+  // the highest port served past its own window by the pointer alone
+  c_port_waits_past_window :
+  cover property (port_waiting[FabricPorts-1] && covered[FabricPorts-1]
+                  && !port_overtaken[FabricPorts-1] && !port_wider[FabricPorts-1]
+                  && int'(port_age[FabricPorts-1]) > WindowCycles);
+
+  c_port_overtaken :
+  cover property ((port_waiting & covered & port_overtaken) != '0);
+
   c_log_full :
   cover property (int'(log_count) == LogEntries && low_valid);
   c_auto_mask :
@@ -286,6 +404,7 @@ bind akm_fault_manager akm_fault_manager_checker #(
     .module_served  (module_served),
     .module_new     (module_new),
     .all_pending    (all_pending),
+    .all_new        (all_new),
     .resync_update  (resync_update),
     .resync_scope   (resync_scope),
     .resync_index   (resync_index),

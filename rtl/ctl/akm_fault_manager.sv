@@ -35,6 +35,8 @@ module akm_fault_manager
 );
 
   localparam int FabricPorts = Modules * Ports;
+  localparam int PortIndexWidth = (FabricPorts > 1) ? $clog2(FabricPorts) : 1;
+  localparam int ModuleIndexWidth = (Modules > 1) ? $clog2(Modules) : 1;
   localparam int ImLane = 0;
   localparam int CmLane = Modules;
   localparam int OmLane = Modules + Links;
@@ -359,39 +361,77 @@ module akm_fault_manager
     end
   end
 
-  // all first, then modules, then ports, each lowest index first
+  // the fabric first, then modules, then ports, each scope round robin
+  logic [         Modules-1:0] module_grant;
+  logic [ModuleIndexWidth-1:0] module_grant_index;
+  logic                        module_grant_valid;
+  logic [ModuleIndexWidth-1:0] module_pointer;
+  logic [     FabricPorts-1:0] port_grant;
+  logic [  PortIndexWidth-1:0] port_grant_index;
+  logic                        port_grant_valid;
+  logic [  PortIndexWidth-1:0] port_pointer;
+  logic                        module_send;
+  logic                        port_send;
+
+  akm_rr_arbiter #(
+      .Width(Modules)
+  ) u_module_arbiter (
+      .request    (module_ready),
+      .pointer    (module_pointer),
+      .grant_valid(module_grant_valid),
+      .grant      (module_grant),
+      .grant_index(module_grant_index)
+  );
+
+  akm_rr_arbiter #(
+      .Width(FabricPorts)
+  ) u_port_arbiter (
+      .request    (port_ready),
+      .pointer    (port_pointer),
+      .grant_valid(port_grant_valid),
+      .grant      (port_grant),
+      .grant_index(port_grant_index)
+  );
+
+  assign module_send = !all_ready && module_grant_valid;
+  assign port_send   = !all_ready && !module_grant_valid && port_grant_valid;
+
   always_comb begin
-    send_valid    = 1'b0;
+    send_valid    = all_ready || module_send || port_send;
     send_scope    = ResyncPort;
     send_index    = '0;
     port_served   = '0;
     module_served = '0;
-    all_served    = 1'b0;
+    all_served    = all_ready;
     if (all_ready) begin
-      send_valid    = 1'b1;
       send_scope    = ResyncAll;
       port_served   = '1;
       module_served = '1;
-      all_served    = 1'b1;
-    end else if (module_ready != '0) begin
-      send_valid = 1'b1;
-      send_scope = ResyncModule;
-      for (int om = Modules - 1; om >= 0; om--) begin
-        if (module_ready[om]) send_index = FabricPortWidth'(om);
-      end
+    end else if (module_send) begin
+      send_scope    = ResyncModule;
+      send_index    = FabricPortWidth'(module_grant_index);
+      module_served = module_grant;
       for (int om = 0; om < Modules; om++) begin
-        module_served[om] = (int'(send_index) == om);
-        for (int port = 0; port < Ports; port++) begin
-          port_served[om*Ports+port] = (int'(send_index) == om);
-        end
+        port_served[om*Ports+:Ports] = {Ports{module_grant[om]}};
       end
-    end else if (port_ready != '0) begin
-      send_valid = 1'b1;
-      for (int port = FabricPorts - 1; port >= 0; port--) begin
-        if (port_ready[port]) send_index = FabricPortWidth'(port);
+    end else if (port_send) begin
+      send_index  = FabricPortWidth'(port_grant_index);
+      port_served = port_grant;
+    end
+  end
+
+  // each pointer moves past the request its scope last sent
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      module_pointer <= '0;
+      port_pointer   <= '0;
+    end else begin
+      if (module_send) begin
+        module_pointer <= (int'(module_grant_index) == Modules - 1) ?
+            '0 : module_grant_index + 1'b1;
       end
-      for (int port = 0; port < FabricPorts; port++) begin
-        port_served[port] = (int'(send_index) == port);
+      if (port_send) begin
+        port_pointer <= (int'(port_grant_index) == FabricPorts - 1) ? '0 : port_grant_index + 1'b1;
       end
     end
   end
