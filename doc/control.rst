@@ -192,11 +192,14 @@ that covers it (Faults and recovery, Credit resynchronization). The counter is l
 the cycle of the send and counts down at the end of cycle 6 of each slot,
 because a send is broadcast in the next cycle and so counts in that cycle's
 slot. A request is ready when its ports are free and no wider request that
-covers it is pending. Each cycle the highest ready request (the whole
-fabric, else the lowest OM, else the lowest port) is registered onto
-``resync_update``, ``resync_scope`` and ``resync_index``, and every pending
-bit that it covers is cleared. Bits set in the same cycle, and requests
-that are not ready, stay pending, so no request is lost. The index of a port
+covers it is pending. Two round-robin arbiters, one over the OMs and one
+over the fabric ports, each pick the first ready request at or after their
+pointer. Each cycle the whole fabric, else the OM pick, else the port pick
+is registered onto ``resync_update``, ``resync_scope`` and
+``resync_index``, and every pending bit that it covers is cleared. The
+pointer of the scope sent moves to the index after it. Bits set in the
+same cycle, and requests that are not ready, stay pending, so no request
+is lost. The index of a port
 request is the egress fabric port ``p = j*N + h`` and that of an OM request
 is ``j``. A lane request sets its pending bit in the cycle after it arrives.
 
