@@ -32,6 +32,10 @@ module akm_link_receiver
     $error("LinkIndex %0d is outside the %0d links", LinkIndex, Links);
   end
 
+  if (!LateCell && WriterPhase <= NoticeReceiveCycle) begin : g_notice_timing_check
+    $error("link %0d takes beat 0 before its notices are stored", LinkIndex);
+  end
+
   typedef logic [Modules-1:0] module_mask_t;
   typedef logic [Modules-1:0][PortWidth-1:0] module_port_t;
 
@@ -50,13 +54,13 @@ module akm_link_receiver
   logic unused_timer;
   assign unused_timer = ^{slot_number[SlotWidth-1:1], slot_last};
 
-  // notices of this link
+  // notices of this link, from the om input register
   logic         notice_cycle;
   module_mask_t notice_parity_bad;
   module_mask_t claim_now;
   module_port_t claim_port_now;
 
-  assign notice_cycle = (slot_cycle == '0);
+  assign notice_cycle = (slot_cycle == SlotCycleWidth'(NoticeReceiveCycle));
 
   for (genvar source = 0; source < Modules; source++) begin : g_notice
     assign notice_parity_bad[source] =
@@ -145,7 +149,15 @@ module akm_link_receiver
 
   // the notice names the pair, the sideband only has to agree with it
   assign match_source = source_claimed ? link_side.source : lowest_claim;
-  assign match_port = expect_port[match_source];
+
+  // select over the modules that exist, as the source field is wider than the array
+  always_comb begin
+    match_port = '0;
+    for (int source = 0; source < Modules; source++) begin
+      if (int'(match_source) == source) match_port = expect_port[source];
+    end
+  end
+
   assign accept = expect_cycle && side_start && (expect_mask != '0);
   assign unexpected = expect_cycle && side_start && (expect_mask == '0);
   assign misaligned = !expect_cycle && side_start && !cell_active;

@@ -46,6 +46,7 @@ module akm_output_module
   akm_credit_event_if arrived[Links] ();
   akm_event_if unit_events[EventSources] ();
   akm_reg_if unit_regs[RegSlaves] ();
+  akm_notice_if #(.Links(Links)) notice_reg[Modules] ();
 
   logic rst;
 
@@ -55,6 +56,22 @@ module akm_output_module
       .rst_sync(rst_sync),
       .rst     (rst)
   );
+
+  // The notice buses cross the die from every IM, so they are registered here
+  // before any logic, as the credit buses are at the IM.
+  for (genvar source = 0; source < Modules; source++) begin : g_notice_reg
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        notice_reg[source].valid  <= '0;
+        notice_reg[source].port   <= '0;
+        notice_reg[source].parity <= 1'b0;
+      end else begin
+        notice_reg[source].valid  <= notices[source].valid;
+        notice_reg[source].port   <= notices[source].port;
+        notice_reg[source].parity <= notices[source].parity;
+      end
+    end
+  end
 
   // link receivers
   for (genvar link_index = 0; link_index < Links; link_index++) begin : g_receiver
@@ -69,7 +86,7 @@ module akm_output_module
         .clk         (clk),
         .rst         (rst),
         .link        (link[link_index]),
-        .notices     (notices),
+        .notices     (notice_reg),
         .buffer_write(write_port[link_index]),
         .lost        (lost[link_index]),
         .arrived     (arrived[link_index]),

@@ -62,6 +62,10 @@ package akm_pkg;
   localparam int GrantCycle = 4;
   localparam int AcceptCycle = 7;
 
+  // dispatch notices leave the im in cycle 0 of the data slot and reach the link receivers
+  // through the om input register one cycle later
+  localparam int NoticeReceiveCycle = 1;
+
   // credits
   localparam int CreditWidth = 4;
   localparam int EpochWidth = 2;

@@ -72,16 +72,27 @@ module tb_link_receiver
     end
   end
 
-  // notices
+  // notices as the im drives them in cycle 0, through the om input register
   logic [Modules-1:0][Links-1:0] notice_valid;
   logic [Modules-1:0][Links-1:0][PortWidth-1:0] notice_port;
   logic [Modules-1:0] notice_parity_flip;
+  logic [Modules-1:0][Links-1:0] notice_valid_q;
+  logic [Modules-1:0][Links-1:0][PortWidth-1:0] notice_port_q;
+  logic [Modules-1:0] notice_parity_q;
+
+  always @(posedge clk) begin
+    notice_valid_q <= notice_valid;
+    notice_port_q  <= notice_port;
+    for (int source = 0; source < Modules; source++) begin
+      notice_parity_q[source] <=
+          ^{notice_valid[source], notice_port[source]} ^ notice_parity_flip[source];
+    end
+  end
 
   for (genvar source = 0; source < Modules; source++) begin : g_notice
-    assign notices[source].valid = notice_valid[source];
-    assign notices[source].port = notice_port[source];
-    assign notices[source].parity =
-        ^{notice_valid[source], notice_port[source]} ^ notice_parity_flip[source];
+    assign notices[source].valid  = notice_valid_q[source];
+    assign notices[source].port   = notice_port_q[source];
+    assign notices[source].parity = notice_parity_q[source];
   end
 
   // expected double claims
@@ -373,9 +384,12 @@ module tb_link_receiver
       ports[s] = int'(notice_port[s][LinkIndex]);
     end
     notice_parity_flip = bad;
-    if (LinkIndex == 0 && bad != '0) add_raise(cycle_now, KindNoticeParity, EvNoticeParity, int'(bad));
+    if (LinkIndex == 0 && bad != '0) begin
+      add_raise(cycle_now + NoticeReceiveCycle, KindNoticeParity, EvNoticeParity, int'(bad));
+    end
     if ($countones(good) >= 2) begin
-      add_raise(cycle_now, KindDoubleClaim, EvNoticeParity, int'(good) | (1 << MisalignedBit));
+      add_raise(cycle_now + NoticeReceiveCycle, KindDoubleClaim, EvNoticeParity,
+                int'(good) | (1 << MisalignedBit));
     end
   endtask
 
