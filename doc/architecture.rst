@@ -90,6 +90,10 @@ the set from the slot number of its own timer, so no message carries it.
      - Dispatch notices are valid from every IM to every OM. The VOQ manager
        counts the dispatched cells as read.
    * - s+2
+     - 1
+     - Every OM holds the notices in its input register, and its link
+       receivers store their claims (``NoticeReceiveCycle``).
+   * - s+2
      - r
      - Reader ``r`` of each IM reads beat 0 of its cell.
 
@@ -134,10 +138,38 @@ force for the output register captures of absolute cycles ``8s+r+3`` to
 during slot ``s``, and the crossbar holds it until its own switch point, since
 for large ``r`` the cells of slot ``s`` cross into slot ``s+1``.
 
-The OM receives the dispatch notices of data slot ``s`` in cycle 0 of slot
-``s``, before any of its cells. Link receivers with ``r + 5 >= 8`` see their
-cell after the notices of the next slot have arrived, so each receiver keeps
-the expectation of two slots.
+The notice buses cross the die from every IM to every OM, so each OM
+registers them at its input before any logic, as each IM does with the credit
+buses. The IM drives the notices of data slot ``s`` in cycle 0 of slot ``s``,
+and the link receivers take them from the OM input register in cycle 1 and
+store their claims at the end of that cycle.
+
+.. list-table:: Claims of data slot s at the receiver of link r
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 8s
+     - notices on the buses from every IM
+   * - 8s+1
+     - notices in the OM input register, parity and double-claim checks,
+       ``EvNoticeParity``
+   * - 8s+r+5
+     - beat 0 in the OM link register, compared with the stored claims
+   * - 8s+17
+     - the claims of slot ``s+2`` overwrite those of slot ``s``
+
+The earliest beat-0 cycle (``r = 0``, cycle 5 of slot ``s``) comes three
+cycles after the claims are stored. Receivers with ``r + 5 >= 8`` see their
+cell in cycles 0 to 4 of slot ``s+1``, while the claims of slot ``s+1`` are
+taken or already stored, so each receiver keeps the claims of two slots,
+indexed by bit 0 of the slot number. The last beat-0 cycle of slot ``s``
+(``r = 7``, cycle 4 of slot ``s+1``) is still ahead of the overwrite.
+
+The register delays the claims only. Cells, lost cells and unexpected cells
+are still detected in the beat-0 cycle, and every later step counts from that
+cycle, so the zero-load latency, the credit loop and the resynchronization
+timing of the fault description do not change with it.
 
 Unit boundaries
 ---------------
@@ -162,9 +194,11 @@ two sides and, where a testbench watches it, a monitor modport.
        (valid, open, OM index) in ``AcceptCycle``. Each carries even parity
        and is zero outside its cycle.
    * - ``akm_notice_if``
-     - VOQ manager of IM(i), every link receiver of OM(j)
+     - VOQ manager of IM(i), input register of OM(j), every link receiver
+       of OM(j)
      - Per link ``r``: valid and destination port ``h``, with one even parity
-       bit over all fields. Valid in cycle 0 of the data slot only.
+       bit over all fields. Valid in cycle 0 of the data slot only at the
+       OM input, and in cycle 1 after the OM input register.
    * - ``akm_credit_if``
      - credit return of OM(j), every IM, one per egress port
      - A credit or resync-reply message (reply flag, source IM, epoch, count,
@@ -301,10 +335,12 @@ past the granted IM on a regular grant only. ``akm_crossbar`` is a registered
 Output module
 -------------
 
-``akm_link_receiver`` registers its CM link, matches the cell against the
-dispatch notice, checks the sideband, enqueues the cell on its destination
-port's queue at beat 0, writes it while its CRC-32 runs, and marks it bad on a
-CRC failure, a poisoned beat or a sideband mismatch. ``akm_egress_port`` reads
+``akm_output_module`` registers the dispatch notices of every IM at its
+input, and every link receiver reads that register. ``akm_link_receiver``
+registers its CM link, matches the cell against the dispatch notice, checks
+the sideband, enqueues the cell on its destination port's queue at beat 0,
+writes it while its CRC-32 runs, and marks it bad on a CRC failure, a
+poisoned beat or a sideband mismatch. ``akm_egress_port`` reads
 its queue cut-through into a 16-beat FIFO and drives ``m_axis``. A cell known
 to be bad before its first beat leaves is read and discarded, and one already
 leaving ends with ``tuser``. ``akm_credit_return`` collects freed and lost

@@ -34,8 +34,9 @@ Message checks
        counts towards the CM's masking count.
    * - dispatch notice
      - OM
-     - A notice with bad parity is ignored and logged (``EvNoticeParity``).
-       The cell it announced then arrives without a notice.
+     - A notice with bad parity is ignored and logged (``EvNoticeParity``)
+       in cycle 1 of the data slot, from the OM input register. The cell it
+       announced then arrives without a notice.
    * - credit message
      - IM
      - A message with bad parity is dropped and logged (``EvCreditParity``),

@@ -250,7 +250,8 @@ Not run
   timing model needs the data 938 ps before its clock. The notices from
   every IM to every OM are next (-2.2 ns at the OM's notice inputs), as
   they cross the die between the columns and end in logic. No credit path
-  was among the eight worst endpoints. The routing, hold timing,
+  was among the eight worst endpoints. The notice buses now have a register
+  at the OM input, which no layout has run with yet. The routing, hold timing,
   equivalence check and report check of the top level were not run.
 * IM(1) to IM(3), CM(1) to CM(3) and OM(1) to OM(3) are not laid out alone,
   and the CMSD and CRRD-OG builds are not laid out.

@@ -44,7 +44,9 @@ always precedes the credits of the new epoch. The IM keeps the rule anyway.
 
 The model leaves out the slot timing of the freeze (the agreed slot ``S`` and
 the snapshot at ``S+3``), the other ports, and more than one cell per credit
-message beyond the count field.
+message beyond the count field. It has no dispatch notices and no cell lost
+on a CM link, so the cycle in which an OM takes its notices does not appear
+in it.
 
 VOQ slot pipeline
 -----------------

@@ -265,7 +265,8 @@ Link receiver
    * - ``link``
      - ``akm_link_if.rx`` from the output register of CM(r) for OM(j).
    * - ``notices[K]``
-     - ``akm_notice_if.om`` from every IM.
+     - ``akm_notice_if.om`` from the OM input register of the notices of
+       every IM.
    * - ``buffer_write``
      - ``akm_buf_wr_if.writer``, ``QueueWidth = $clog2(N)`` (at least 1),
        ``TagWidth = ModuleWidth``. Phase ``(r + 5) mod 8``.
@@ -288,10 +289,13 @@ CRC of beats 0 to 6 runs from the register, and the last beat's CRC is
 computed from the register in cycle ``x + 7`` so that the result reaches
 ``bad`` together with the last beat.
 
-Notices of data slot ``s`` are valid in cycle 0 of slot ``s``. The receiver
-keeps the claims of two slots, indexed by bit 0 of the slot number, because
-for ``r >= 3`` the beat-0 cycle of slot ``s`` falls after the notices of slot
-``s+1``.
+The IM drives the notices of data slot ``s`` in cycle 0 of slot ``s``, and
+the OM registers them at its input before any logic, so they are valid on
+``notices`` in cycle 1 of slot ``s`` (``NoticeReceiveCycle``). The receiver
+stores its claims at the end of that cycle. It keeps the claims of two slots,
+indexed by bit 0 of the slot number, because for ``r >= 3`` the beat-0 cycle
+of slot ``s`` falls in slot ``s+1``, in or after the cycle that takes the
+notices of slot ``s+1``.
 
 Notices
 ~~~~~~~
@@ -391,10 +395,10 @@ Events
      - Bits 2:0 the sideband source, bit 8 set when ``first`` came outside
        cycle ``x``.
    * - ``EvNoticeParity``
-     - Cycle 0, receiver ``r = 0`` only, when a notice has bad parity.
+     - Cycle 1, receiver ``r = 0`` only, when a notice has bad parity.
      - Bits 7:0 the mask of IMs with bad notice parity, bit 8 clear.
    * - ``EvNoticeParity``
-     - Cycle 0, when two or more IMs claim this link.
+     - Cycle 1, when two or more IMs claim this link.
      - Bits 7:0 the mask of claiming IMs, bit 8 set.
 
 Location is ``Location`` for all of them. Each kind has one pending

@@ -619,6 +619,12 @@ link, so in cycles 1 to ``r`` of a data slot the pairs of the OM that link
 ``r`` carries a cell to are skipped. A credit message counts as in flight in
 its bus cycle and the next one.
 
+The checker bound to every link receiver asserts that claims and notice
+parity faults reach the receiver only in cycle 1 of a slot, after the OM
+input register. It records the claims of the last two slots itself and
+asserts that every beat-0 cycle compares the cell with the claims of the
+data slot that the cell path latency gives for that cycle.
+
 Tests
 ~~~~~
 
@@ -3691,7 +3697,8 @@ and the register description.
        bits 5:0) follow the grant table of the VOQ manager description.
        Every reason must occur.
    * - ``link_receiver_double_claim``
-     - ``tb_link_receiver``, one link receiver, 4 IMs, link 1
+     - ``tb_link_receiver``, one link receiver, 4 IMs, link 1. The notices
+       are driven in cycle 0 and pass a register like the OM input register.
      - 60 slots of notices with random claim masks and no cells. Every slot
        in which two or more IMs claim the link gives exactly one
        ``EvNoticeParity`` with the claim mask in bits 7:0, bit 8 set, the
