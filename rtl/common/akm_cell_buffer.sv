@@ -249,20 +249,24 @@ module akm_cell_buffer
 
   // writer state
   logic [Writers-1:0] wr_active;
+  logic [Writers-1:0] wr_active_next;
   logic [CellWidth-1:0] wr_cell[Writers];
   logic [Writers-1:0] wr_writing;
   logic [CellWidth-1:0] wr_cell_now[Writers];
 
   for (genvar writer = 0; writer < Writers; writer++) begin : gen_writer
+    // The next state is written out in full, so that no branch leaves the
+    // register to an unknown default in the synthesized reference.
+    assign wr_active_next[writer] = wr_at_start[writer] ? alloc_ok
+        : wr_active[writer] && (wr_beat[writer] != LastBeat);
+
     always_ff @(posedge clk) begin
       if (rst) begin
         wr_active[writer] <= 1'b0;
         wr_cell[writer]   <= '0;
-      end else if (wr_at_start[writer]) begin
-        wr_active[writer] <= alloc_ok;
-        wr_cell[writer]   <= alloc_cell;
-      end else if (wr_beat[writer] == LastBeat) begin
-        wr_active[writer] <= 1'b0;
+      end else begin
+        wr_active[writer] <= wr_active_next[writer];
+        if (wr_at_start[writer]) wr_cell[writer] <= alloc_cell;
       end
     end
 
@@ -274,24 +278,28 @@ module akm_cell_buffer
   // reader state
   logic [Readers-1:0] rd_active;
   logic [Readers-1:0] rd_phantom;
+  logic [Readers-1:0] rd_active_next;
+  logic [Readers-1:0] rd_phantom_next;
   logic [CellWidth-1:0] rd_cell[Readers];
   logic [Readers-1:0] rd_reading;
   logic [Readers-1:0] rd_phantom_now;
   logic [CellWidth-1:0] rd_cell_now[Readers];
 
   for (genvar reader = 0; reader < Readers; reader++) begin : gen_reader
+    assign rd_active_next[reader] = rd_at_start[reader] ? read_ok
+        : rd_active[reader] && !rd_at_end[reader];
+    assign rd_phantom_next[reader] = rd_at_start[reader] ? empty_read
+        : rd_phantom[reader] && !rd_at_end[reader];
+
     always_ff @(posedge clk) begin
       if (rst) begin
         rd_active[reader]  <= 1'b0;
         rd_phantom[reader] <= 1'b0;
         rd_cell[reader]    <= '0;
-      end else if (rd_at_start[reader]) begin
-        rd_active[reader]  <= read_ok;
-        rd_phantom[reader] <= empty_read;
-        rd_cell[reader]    <= head_cell;
-      end else if (rd_at_end[reader]) begin
-        rd_active[reader]  <= 1'b0;
-        rd_phantom[reader] <= 1'b0;
+      end else begin
+        rd_active[reader]  <= rd_active_next[reader];
+        rd_phantom[reader] <= rd_phantom_next[reader];
+        if (rd_at_start[reader]) rd_cell[reader] <= head_cell;
       end
     end
 

@@ -341,8 +341,7 @@ module akm_ingress_port
     end else begin
       if (admit_fire) pending_valid <= 1'b1;
       else if (write_start) pending_valid <= 1'b0;
-      if (write_start) writing <= 1'b1;
-      else if (write_beat == LastBeat) writing <= 1'b0;
+      writing <= write_start || (writing && (write_beat != LastBeat));
     end
   end
 
