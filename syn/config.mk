@@ -50,6 +50,7 @@ export MAX_ROUTING_LAYER = M6
 export CORE_UTILIZATION  = 25
 export PLACE_DENSITY     = 0.55
 else
+export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)/unit_pins.tcl
 export MAX_ROUTING_LAYER = M6
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.55
