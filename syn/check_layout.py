@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Judges one finished layout from the flow's reports.
 
-Usage: check_layout.py REPORTS_DIR LOGS_DIR
+Usage: check_layout.py REPORTS_DIR LOGS_DIR EQUIVALENCE_REPORT
 
-Reads layout_figures.rpt (written at the final report) and the detailed
-router's metrics, prints the figures, and exits 1 when a figure misses its
-limit, a section is missing or a line cannot be parsed.
+Reads layout_figures.rpt (written at the final report), the detailed
+router's metrics and the outcome of the equivalence check of the routed
+netlist, prints the figures, and exits 1 when a figure misses its limit, a
+report, section or figure is missing or a line cannot be parsed.
 """
 
 import json
@@ -80,13 +81,32 @@ def read_route_errors(path):
     return int(metrics[key])
 
 
+def read_equivalence(path):
+    """Returns the unknown values of the reference and the exit status."""
+    if not path.is_file():
+        fail(f"missing equivalence report {path}")
+    found = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = re.match(r"(reference_unknowns|equivalence_exit) (\w+)$", line)
+        if not match:
+            fail(f"{path.name}:{number}: unparsed line: {line}")
+        found[match.group(1)] = match.group(2)
+    for key in ("reference_unknowns", "equivalence_exit"):
+        if key not in found:
+            fail(f"{path.name}: no {key} line")
+    if not found["reference_unknowns"].isdigit():
+        fail(f"{path.name}: reference_unknowns is not a count")
+    return int(found["reference_unknowns"]), found["equivalence_exit"]
+
+
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: check_layout.py REPORTS_DIR LOGS_DIR")
+    if len(sys.argv) != 4:
+        fail("usage: check_layout.py REPORTS_DIR LOGS_DIR EQUIVALENCE_REPORT")
     reports = pathlib.Path(sys.argv[1])
     logs = pathlib.Path(sys.argv[2])
     figures = read_figures(reports / "layout_figures.rpt")
     drc_errors = read_route_errors(logs / "5_2_route.json")
+    unknowns, equivalence = read_equivalence(pathlib.Path(sys.argv[3]))
 
     width, height = figures["die_um"]
     print(f"{figures['design']}: {int(figures['standard_cells'])} cells, "
@@ -97,6 +117,8 @@ def main():
               f"hold slack {figures['hold_slack_ps'][corner]} ps")
     print(f"{figures['design']}: {int(figures['unrouted_nets'])} of "
           f"{int(figures['signal_nets'])} nets unrouted, {drc_errors} router DRC violations")
+    print(f"{figures['design']}: {unknowns} unknown values in the reference, "
+          f"equivalence check exit {equivalence}")
 
     misses = []
     if figures["clock_period_ps"] != PERIOD_PS:
@@ -109,6 +131,10 @@ def main():
         misses.append("unrouted nets")
     if drc_errors > 0:
         misses.append("router DRC violations")
+    if unknowns > 0:
+        misses.append("unknown values in the equivalence reference")
+    if equivalence != "0":
+        misses.append(f"equivalence not proved (exit {equivalence})")
     if misses:
         fail("; ".join(misses))
     print(f"{figures['design']}: layout passes")
