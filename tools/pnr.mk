@@ -45,8 +45,11 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile
 
 pnr: tools $(addprefix pnr-unit-,$(PNR_UNITS)) pnr-unit-top pnr-gate
 
+# The report check also reads the outcome of the equivalence check, so it
+# runs after that check even when the check fails.
 pnr-unit-%:
-	@$(MAKE) --no-print-directory pnr-synth-$* pnr-flow-$* pnr-check-$* pnr-eq-$*
+	@$(MAKE) --no-print-directory pnr-synth-$* pnr-flow-$*
+	@$(MAKE) --no-print-directory -k pnr-eq-$* pnr-check-$*
 
 # synthesis, with the stages that guide the equivalence check, and the
 # reference it is checked against
@@ -83,15 +86,21 @@ pnr-flow-top:
 
 pnr-check-%:
 	python3 syn/check_layout.py $(PNR_DIR)/$*/flow/reports/asap7/akm_$*/base \
-	  $(PNR_DIR)/$*/flow/logs/asap7/akm_$*/base
+	  $(PNR_DIR)/$*/flow/logs/asap7/akm_$*/base $(PNR_DIR)/$*/eq/equivalence.rpt
 
 # The checker refuses inputs in its working folder, so the netlists sit one
-# folder below it.
+# folder below it. An unknown value in the reference would let the netlist
+# take any value there, so the check refuses to run on one.
 pnr-eq-%:
+	rm -f $(PNR_DIR)/$*/eq/equivalence.rpt
 	cp $(PNR_DIR)/$*/flow/results/asap7/akm_$*/base/6_final.v $(PNR_DIR)/$*/eq/in/routed.v
-	@golden_x=free; \
-	  grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/findings.txt && golden_x=dont_care; \
-	  printf '%s\n' \
+	@unknown=$$(grep -cE '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/findings.txt); \
+	  echo "reference_unknowns $$unknown" >$(PNR_DIR)/$*/eq/equivalence.rpt; \
+	  if [ "$$unknown" != 0 ]; then \
+	    grep -E '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/findings.txt; \
+	    echo "equivalence_exit refused" >>$(PNR_DIR)/$*/eq/equivalence.rpt; exit 1; \
+	  fi
+	@printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
 	  "  - ['in/routed.v', 'in/ref.v.boxes']" \
@@ -101,7 +110,7 @@ pnr-eq-%:
 	  "mode: replace" \
 	  "reset: {$(PNR_RESET_$*)}" \
 	  "reset_cycles: $(PNR_RESET_CYCLES)" \
-	  "golden_x: $$golden_x" \
+	  "golden_x: free" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "hints: ['in/stages']" \
@@ -110,6 +119,7 @@ pnr-eq-%:
 	  "threads: $(PNR_CORES)" \
 	  "budget_wall_s: $(PNR_EQ_BUDGET)" >$(PNR_DIR)/$*/eq/job.yaml
 	cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml >run.log 2>&1; status=$$?; \
+	  echo "equivalence_exit $$status" >>equivalence.rpt; \
 	  tail -5 run.log; echo "eqcheck $*: exit $$status"; exit $$status
 
 # The whole 16-port build in one netlist, simulated from X with the kit's
