@@ -178,7 +178,6 @@ module akm_csr
   always_ff @(posedge clk) begin
     if (rst) begin
       state              <= StateIdle;
-      wait_count         <= '0;
       response_data      <= '0;
       response_error     <= 1'b0;
       indirect.req_valid <= 1'b0;
@@ -194,7 +193,6 @@ module akm_csr
             indirect.req_write <= pwrite;
             indirect.req_addr  <= ind_addr;
             indirect.req_wdata <= pwrite ? pwdata : '0;
-            wait_count         <= '0;
             state              <= StateWait;
           end else if (psel) begin
             response_data  <= (pwrite || !address_mapped) ? '0 : read_data;
@@ -203,7 +201,6 @@ module akm_csr
           end
         end
         StateWait: begin
-          wait_count <= wait_count + 1'b1;
           if (indirect.rsp_valid) begin
             response_data  <= indirect.req_write ? '0 : indirect.rsp_rdata;
             response_error <= indirect.rsp_error;
@@ -221,6 +218,13 @@ module akm_csr
         end
       endcase
     end
+  end
+
+  // The wait count is cleared in every other state, so that its update has
+  // no branch that leaves it to an unknown default in synthesis.
+  always_ff @(posedge clk) begin
+    if (rst || state != StateWait) wait_count <= '0;
+    else wait_count <= wait_count + 1'b1;
   end
 
   // The reset reaches this block asynchronously while its flops clear at the
