@@ -141,14 +141,12 @@ module akm_egress_port
       fifo_last[fifo_write_index] <= buffer_read.last;
       fifo_user[fifo_write_index] <= buffer_read.last && beat_bad;
     end
-    if (out_from_fifo) begin
-      out_data <= fifo_data[fifo_read_index];
-      out_last <= fifo_last[fifo_read_index];
-      out_user <= fifo_user[fifo_read_index];
-    end else if (out_from_input) begin
-      out_data <= buffer_read.data;
-      out_last <= buffer_read.last;
-      out_user <= buffer_read.last && beat_bad;
+    // one load condition and a plain select, so that no branch leaves the
+    // output register to an unknown default in synthesis
+    if (out_from_fifo || out_from_input) begin
+      out_data <= out_from_fifo ? fifo_data[fifo_read_index] : buffer_read.data;
+      out_last <= out_from_fifo ? fifo_last[fifo_read_index] : buffer_read.last;
+      out_user <= out_from_fifo ? fifo_user[fifo_read_index] : buffer_read.last && beat_bad;
     end
   end
 
