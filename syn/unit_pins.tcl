@@ -1,36 +1,27 @@
 # port sides of a unit laid out alone
 
 # The IMs stand at the left edge of the top and the OMs at the right, both
-# placed unturned. The ingress pins of an IM are therefore put on its left
-# side and the egress pins of an OM on its right side, beside the edge pins of
-# their ports, and the pins toward the CMs and the other column on the side
-# facing the middle.
-set outer_side [dict create akm_input_module left akm_output_module right]
-set inner_side [dict create akm_input_module right akm_output_module left]
+# placed unturned, so the ingress pins of an IM go on its left side and the
+# egress pins of an OM on its right side, beside the edge pins of their
+# ports. The other pins are left to the pin placer, because the fabric pins
+# of the IM all on its right side made global routing fail with congestion.
+set port_side [dict create akm_input_module left akm_output_module right]
 
 set block [ord::get_db_block]
 set design [$block getName]
-if {![dict exists $outer_side $design]} {
-  error "unit_pins.tcl: no port sides for $design"
+if {![dict exists $port_side $design]} {
+  error "unit_pins.tcl: no port side for $design"
 }
 
-set outer_pins {}
-set inner_pins {}
+set port_pins {}
 foreach bterm [$block getBTerms] {
-  set name [$bterm getName]
-  if {[regexp {^(s|m)_axis_} $name]} {
-    lappend outer_pins $name
-  } elseif {[regexp {^\\?(link|sched|notices|credits)\\?\[} $name]} {
-    lappend inner_pins $name
+  if {[regexp {^(s|m)_axis_} [$bterm getName]]} {
+    lappend port_pins [$bterm getName]
   }
 }
-if {[llength $outer_pins] == 0 || [llength $inner_pins] == 0} {
-  error "unit_pins.tcl: found [llength $outer_pins] port pins and\
-    [llength $inner_pins] fabric pins on $design"
+if {[llength $port_pins] == 0} {
+  error "unit_pins.tcl: no port pins on $design"
 }
-puts "unit_pins.tcl: [llength $outer_pins] port pins on the\
-  [dict get $outer_side $design] side, [llength $inner_pins] on the\
-  [dict get $inner_side $design] side"
+puts "unit_pins.tcl: [llength $port_pins] port pins on the [dict get $port_side $design] side"
 
-set_io_pin_constraint -pin_names $outer_pins -region [dict get $outer_side $design]:*
-set_io_pin_constraint -pin_names $inner_pins -region [dict get $inner_side $design]:*
+set_io_pin_constraint -pin_names $port_pins -region [dict get $port_side $design]:*
