@@ -62,8 +62,11 @@ foreach box $boxes {
 }
 set_design_rules -same_polarity
 set_thread_count $env(SYNTH_THREADS)
+# Kept modules are built in place, each with the times of the whole design.
+# Built once with budgeted ports, they left the top-level wires between them
+# a few picoseconds short of the buffer that layout puts there.
 if {[llength $keeps] > 0} {
-  set_keep_hierarchy -ports {*}$keeps
+  set_keep_hierarchy -in_place {*}$keeps
 }
 read_rtl {*}$options {*}$files
 link_design
@@ -77,6 +80,9 @@ report_tns -max >> $out_dir/timing.rpt
 report_checks -path_count 200 -format end >> $out_dir/timing.rpt
 report_checks -path_count 10 >> $out_dir/timing.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+if {[llength $keeps] > 0} {
+  report_borders > $out_dir/borders.rpt
+}
 report_results > $out_dir/cells.rpt
 report_cell_usage >> $out_dir/cells.rpt
 report_results
