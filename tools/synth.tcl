@@ -80,8 +80,8 @@ report_tns -max >> $out_dir/timing.rpt
 report_checks -path_count 200 -format end >> $out_dir/timing.rpt
 report_checks -path_count 10 >> $out_dir/timing.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
-if {[llength $keeps] > 0} {
-  report_borders > $out_dir/borders.rpt
+if {[llength $keeps] > 0 && [catch {report_borders > $out_dir/borders.rpt} message]} {
+  puts "report_borders: $message"
 }
 report_results > $out_dir/cells.rpt
 report_cell_usage >> $out_dir/cells.rpt
