@@ -62,11 +62,8 @@ foreach box $boxes {
 }
 set_design_rules -same_polarity
 set_thread_count $env(SYNTH_THREADS)
-# Kept modules are built in place, each with the times of the whole design.
-# Built once with budgeted ports, they left the top-level wires between them
-# a few picoseconds short of the buffer that layout puts there.
 if {[llength $keeps] > 0} {
-  set_keep_hierarchy -in_place {*}$keeps
+  set_keep_hierarchy -ports {*}$keeps
 }
 read_rtl {*}$options {*}$files
 link_design
