@@ -118,15 +118,21 @@ module akm_egress_port
   assign fifo_pop       = out_from_fifo;
   assign fifo_push      = beat_keep && !out_from_input;
 
+  // The valid register is cleared as soon as the reset is asserted, so that
+  // m_axis_tvalid leaves the module straight from a register instead of
+  // through a gate behind the reset tree of the whole output module.
+  always_ff @(posedge clk or posedge rst) begin
+    if (rst) out_valid <= 1'b0;
+    else if (out_free) out_valid <= out_from_fifo || out_from_input;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      out_valid        <= 1'b0;
       fifo_read_index  <= '0;
       fifo_write_index <= '0;
       fifo_count       <= '0;
       in_flight        <= '0;
     end else begin
-      if (out_free) out_valid <= out_from_fifo || out_from_input;
       if (fifo_pop) fifo_read_index <= fifo_read_index + 1'b1;
       if (fifo_push) fifo_write_index <= fifo_write_index + 1'b1;
       fifo_count <= fifo_count + FifoCountWidth'(fifo_push) - FifoCountWidth'(fifo_pop);
@@ -152,7 +158,7 @@ module akm_egress_port
     end
   end
 
-  assign m_axis_tvalid = out_valid && !rst;
+  assign m_axis_tvalid = out_valid;
   assign m_axis_tdata  = out_data;
   assign m_axis_tlast  = out_last;
   assign m_axis_tuser  = out_user;
