@@ -813,8 +813,9 @@ elaborate.
      - passed, 512 cells each. The worst latency grows by one cycle per IM
        link, from 48 cycles on link 0 to 55 on link 7. The worst case, 55
        cycles, is a cell from port 3 (IM 0) to port 60 on link 7 with its
-       first beat in slot cycle 0, in every build.
-     - 216 to 255 s
+       first beat in slot cycle 0, in every build. The same figures were
+       measured again with the OM input register of the notices.
+     - 216 to 255 s, and 91 to 294 s with the notice register
    * - ``stall``, ``N = M = K = 8``, CRRD, 400 slots
      - passed, the running ports received all 12,521 cells offered to them
      - 216 s
@@ -832,18 +833,21 @@ elaborate.
      - 203 s and 261 s, each run alone, in 2.5 GB
    * - ``throughput``, ``N = M = K = 8``, CRRD, two pointer sets and
        2,048-cell IM buffers
-     - passed, 94.47% of slot capacity (1,209,157 cells)
-     - 1,328 s
+     - passed, 94.47% of slot capacity (1,209,157 cells), and 94.47%
+       (1,209,156 cells) with the OM input register of the notices
+     - 1,328 s, and 630 s with the notice register
    * - ``throughput``, ``N = M = K = 8``, CMSD, two pointer sets and
        2,048-cell IM buffers
      - passed, 94.87% of slot capacity (1,214,360 cells). A first run
        was stopped at the 3,600 s time-out after the simulator restarted
-       twice on an internal fault.
-     - 699 s
+       twice on an internal fault. With the OM input register of the
+       notices, 94.86% (1,214,240 cells).
+     - 699 s, and 489 s with the notice register
    * - ``throughput``, ``N = M = K = 8``, CRRD-OG, two pointer sets and
        2,048-cell IM buffers
-     - passed, 95.00% of slot capacity (1,215,951 cells)
-     - 598 s
+     - passed, 95.00% of slot capacity (1,215,951 cells), and 94.99%
+       (1,215,915 cells) with the OM input register of the notices
+     - 598 s, and 420 s with the notice register
 
 The latency, 64-port stall and fill, register, reset and throughput runs of
 the build with two pointer sets and 2,048-cell IM buffers were made two at a
