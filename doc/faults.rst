@@ -175,9 +175,22 @@ From slot ``S``:
   take those cells as usual.
 
 Cells in flight on a CM when it is masked are delivered, because the CM
-keeps switching its last configurations. The charges of a masked CM still
-count, so a fault that goes on until slot ``S`` keeps raising the count, but
-a CM crosses only once until its count is cleared.
+keeps switching its last configurations.
+
+A mask freezes no VOQ and starts no credit resynchronization. The only
+service that the mask itself takes is the lost matches of slot ``S-1`` on
+link ``r``, at most one per IM. Their cells and credits are back in the slot
+sample taken at the end of slot ``S``. The credit of a cell that a failed CM
+loses before ``S`` is returned by the OM when the loss is found (see Cell
+checks). No pointer moves for a lost match. While the CM is masked, P_L(i,r)
+(P_ML(i,r) and P_SL(i,j,r) in CMSD) in every IM and the P_C pointers of CM(r)
+keep their values in both pointer sets. A P_V(i,v) that points at ``r`` acts
+as one that points at the next enabled link, because link ``r`` never
+grants, so the remaining links keep plain round robin.
+
+The charges of a masked CM still count, so a fault that goes on until slot
+``S`` keeps raising the count, but a CM crosses only once until its count is
+cleared.
 
 Unmasking takes effect the same way. When the effective mask bit of a CM
 falls in cycle ``e`` (an unmask by ``CM_MASK``, or a write of 1 to its bit in
