@@ -114,6 +114,9 @@ package akm_model_pkg;
 
     // CM mask in force, staged at the end of the slot it was seen in
     link_mask_t mask;
+    // The ideal mask takes the masked links out of phase 1 at the boundary and lets their CMs
+    // serve the matching before it, so no match is lost, and it takes no resync.
+    bit ideal_mask;
     bit mask_staged_valid;
     link_mask_t mask_staged;
     bit mask_seen_valid;
@@ -156,6 +159,7 @@ package akm_model_pkg;
       queues = ports * modules;
       fabric_ports = ports * modules;
       scheme = scheme_select;
+      ideal_mask = 1'b0;
       for (int j = 0; j < MaxModules; j++) begin
         group_mask[j] = '0;
         if (j < k) begin
@@ -301,7 +305,7 @@ package akm_model_pkg;
         mask_seen_valid = 1'b1;
         mask_seen = mask_value;
       end
-      if (resync_update) begin
+      if (resync_update && !ideal_mask) begin
         for (int p = 0; p < fabric_ports; p++) begin
           if (resync_scope == ResyncAll ||
               (resync_scope == ResyncModule && p / n == resync_index) ||
@@ -551,7 +555,7 @@ package akm_model_pkg;
         queue_mask_t requesters[MaxModules];
         queue_mask_t losers;
         queue_mask_t opened;
-        if (mask[r]) continue;
+        if (mask[r] && !ideal_mask) continue;
         for (int j = 0; j < k; j++) requesters[j] = '0;
         for (int i = 0; i < k; i++) begin
           if (request_queue[i][r] != Idle && !request_dropped[i][r]) begin
@@ -700,6 +704,208 @@ package akm_model_pkg;
       mask_staged_valid = mask_seen_valid;
       mask_staged = mask_seen;
       mask_seen_valid = 1'b0;
+    endfunction
+
+  endclass
+
+  typedef struct {
+    longint cycle;
+    int     destination;
+  } port_cell_t;
+
+  typedef struct {
+    longint cycle;
+    int     source;
+  } egress_cell_t;
+
+  // first ingress beat in the cycle after the offer, admission in the cycle after the last
+  localparam int IngressStartDelay = 1;
+  localparam int StagingCells = 2;
+  // earliest egress read of beat 0 after its om write, and the read to the first egress beat
+  localparam int EgressReadDelay = 2;
+  localparam int EgressBeatDelay = 3;
+  // egress read of beat 0 to the freed pulse, and the pulse to its credit message in the input
+  // register of the im, one cycle behind the bus
+  localparam int FreedDelay = 10;
+  localparam int CreditSendDelay = 3;
+
+  // The ingress ports, IM buffers, OMs and credit loop around a dispatch model, timed by the
+  // interface description, so that a run depends on the offered cells alone. Cycle 0 is the
+  // first cycle after reset.
+  class akm_fabric_model;
+    akm_dispatch_model dispatch;
+    int n;
+    int m;
+    int k;
+    int fabric_ports;
+    int im_capacity;
+    int voq_limit;
+    longint cycle;
+
+    port_cell_t offered_cells[MaxFabricPorts][$];
+    port_cell_t staged_cells[MaxFabricPorts][$];
+    longint transfer_end[MaxFabricPorts];
+    int transfer_destination[MaxFabricPorts];
+    egress_cell_t output_queue[MaxFabricPorts][$];
+    egress_cell_t credit_queue[MaxFabricPorts][$];
+    int im_cells[MaxModules];
+
+    // cells by the slot of their first egress beat
+    int delivered_in_slot[int];
+    longint admitted;
+    longint limit_drops;
+    longint delivered;
+    int peak_im_cells;
+    longint waiting_cycles;
+
+    function new(int ports, int links, int modules, scheme_e scheme_select, int capacity,
+                 int limit);
+      n = ports;
+      m = links;
+      k = modules;
+      fabric_ports = ports * modules;
+      im_capacity = capacity;
+      voq_limit = limit;
+      dispatch = new(ports, links, modules, scheme_select);
+      cycle = 0;
+      for (int p = 0; p < MaxFabricPorts; p++) transfer_end[p] = -1;
+      for (int i = 0; i < MaxModules; i++) im_cells[i] = 0;
+      admitted = 0;
+      limit_drops = 0;
+      delivered = 0;
+      peak_im_cells = 0;
+      waiting_cycles = 0;
+    endfunction
+
+    // a cell handed to ingress port p at the end of the given cycle
+    function void offer(int port, int destination, longint offer_cycle);
+      port_cell_t item;
+      item.cycle = offer_cycle;
+      item.destination = destination;
+      offered_cells[port].push_back(item);
+    endfunction
+
+    function int queue_of(int destination);
+      return (destination % n) * k + destination / n;
+    endfunction
+
+    // lanes taken as evenly filled, so the fuller lane holds the larger half
+    function int free_rows(int module_index);
+      return im_capacity / 2 - (im_cells[module_index] + 1) / 2;
+    endfunction
+
+    // a waiting cell is admitted when its im has a free row and dropped at a blocked voq
+    function void ingress();
+      for (int p = 0; p < fabric_ports; p++) begin
+        int i;
+        i = p / n;
+        if (transfer_end[p] >= 0 && transfer_end[p] == cycle - 1) begin
+          port_cell_t item;
+          item.cycle = cycle;
+          item.destination = transfer_destination[p];
+          staged_cells[p].push_back(item);
+          transfer_end[p] = -1;
+        end
+
+        if (staged_cells[p].size() > 0 && staged_cells[p][0].cycle <= cycle) begin
+          int v;
+          int rows;
+          v = queue_of(staged_cells[p][0].destination);
+          rows = free_rows(i);
+          if (rows < 1) begin
+            waiting_cycles++;
+          end else begin
+            void'(staged_cells[p].pop_front());
+            if (dispatch.occupancy[i][v] >= voq_limit || dispatch.occupancy[i][v] >= rows) begin
+              limit_drops++;
+            end else begin
+              dispatch.admit(i, v);
+              admitted++;
+              im_cells[i]++;
+              if (im_cells[i] > peak_im_cells) peak_im_cells = im_cells[i];
+            end
+          end
+        end
+
+        if (transfer_end[p] < 0 && offered_cells[p].size() > 0 &&
+            offered_cells[p][0].cycle + IngressStartDelay <= cycle &&
+            staged_cells[p].size() < StagingCells) begin
+          transfer_destination[p] = offered_cells[p][0].destination;
+          transfer_end[p] = cycle + CellBeats - 1;
+          void'(offered_cells[p].pop_front());
+        end
+      end
+    endfunction
+
+    // the egress reader of port h starts one cell per slot in slot cycle h
+    function void egress(int slot_cycle);
+      if (slot_cycle >= n) return;
+      for (int j = 0; j < k; j++) begin
+        int port;
+        egress_cell_t message;
+        longint first_beat;
+        port = j * n + slot_cycle;
+        if (output_queue[port].size() == 0) continue;
+        if (output_queue[port][0].cycle + EgressReadDelay > cycle) continue;
+        message.source = output_queue[port][0].source;
+        message.cycle  = cycle + FreedDelay + CreditSendDelay;
+        void'(output_queue[port].pop_front());
+        credit_queue[port].push_back(message);
+        first_beat = cycle + EgressBeatDelay;
+        if (delivered_in_slot.exists(first_beat / SlotCycles)) begin
+          delivered_in_slot[first_beat/SlotCycles]++;
+        end else begin
+          delivered_in_slot[first_beat/SlotCycles] = 1;
+        end
+        delivered++;
+      end
+    endfunction
+
+    function void send_credits();
+      for (int port = 0; port < fabric_ports; port++) begin
+        if (credit_queue[port].size() == 0) continue;
+        if (credit_queue[port][0].cycle != cycle) continue;
+        dispatch.credit(credit_queue[port][0].source, port / n, port % n, 1);
+        void'(credit_queue[port].pop_front());
+      end
+    endfunction
+
+    // cells of the data slot that starts after this edge
+    function void collect_dispatch();
+      for (int i = 0; i < k; i++) begin
+        for (int r = 0; r < m; r++) begin
+          int v;
+          egress_cell_t arrival;
+          v = dispatch.dispatch_queue[i][r];
+          if (v == Idle) continue;
+          arrival.source = i;
+          arrival.cycle = cycle + 1 + r + ImToOmLatency;
+          output_queue[(v%k)*n+v/k].push_back(arrival);
+          im_cells[i]--;
+        end
+      end
+    endfunction
+
+    // end of one clock cycle
+    function void step();
+      int slot_cycle;
+      slot_cycle = int'(cycle % SlotCycles);
+      ingress();
+      egress(slot_cycle);
+      send_credits();
+      dispatch.tick(slot_cycle);
+      if (slot_cycle == LastSlotCycle) collect_dispatch();
+      cycle++;
+    endfunction
+
+    // cells per port and slot, first egress beats in the given slots
+    function real share(int first_slot, int slots);
+      longint total;
+      total = 0;
+      for (int s = first_slot; s < first_slot + slots; s++) begin
+        if (delivered_in_slot.exists(s)) total += delivered_in_slot[s];
+      end
+      return real'(total) / (real'(fabric_ports) * slots);
     endfunction
 
   endclass

@@ -19,6 +19,8 @@ module tb_faults
   localparam int WindowsShown = 4;
   localparam int MaskTargetLoad = 800;
   localparam int FullLoad = 1000;
+  localparam int MaskWarmupSlots = 2000;
+  localparam real SamplingTolerance = 0.01;
   localparam int ShippedSize = 8;
   localparam int HeldSlots = 100000;
   localparam int GrantFaultCharges = 2;
@@ -260,6 +262,38 @@ module tb_faults
     $error("tb: %s", message);
   endfunction
 
+  // Ideal-mask model of the mask target. It takes the offered cells and the mask broadcasts and
+  // nothing else from the run, and it is stepped on the cycles counted from slot 0.
+  akm_model_pkg::akm_fabric_model ideal;
+  int ideal_compared;
+  int ideal_agreed;
+
+  always @(posedge clk) begin
+    if (ideal != null && !internal_reset && slot0_cycle >= 0) begin
+      while (ideal.cycle < cycle - slot0_cycle) ideal.step();
+      ideal.dispatch.control(fabric.dut.control.ctrl.mask_update === 1'b1,
+                             akm_model_pkg::link_mask_t'(fabric.dut.control.ctrl.mask_value), 1'b0,
+                             ResyncPort, 0);
+      ideal.step();
+    end
+  end
+
+  // dispatches of the ideal model that equal those of the checked model, a check of its feed
+  always @(negedge clk) begin
+    if (ideal != null && !internal_reset && slot0_cycle >= 0 && fabric.im_slot_cycle[0] == '0 &&
+        mask_slots.size() == 0) begin
+      for (int i = 0; i < K; i++) begin
+        for (int r = 0; r < M; r++) begin
+          ideal_compared++;
+          if (ideal.dispatch.dispatch_queue[i][r] ==
+              fabric.g_schedule.u_schedule_checker.model.dispatch_queue[i][r]) begin
+            ideal_agreed++;
+          end
+        end
+      end
+    end
+  end
+
   // stimulus
   int traffic_load;
   bit traffic_on;
@@ -278,6 +312,7 @@ module tb_faults
     item = scoreboard.make_cell(ingress_port, egress_port / N, egress_port % N, fault);
     scoreboard.queued(item);
     fabric.source_control[ingress_port].pending.push_back(item);
+    if (ideal != null) ideal.offer(ingress_port, egress_port, cycle - slot0_cycle);
   endtask
 
   always @(posedge clk) begin
@@ -641,12 +676,22 @@ module tb_faults
     end
   endtask
 
-  // throughput of the measured window after the mask boundary
-  task automatic measure_after_mask(string label, int boundary, output real figure);
+  // The fabric keeps (M-1)/M of its slot capacity from the boundary S, and from S+16 on it must
+  // carry all that this capacity can carry: the offered load up to that share at 80%, and that
+  // share of its own delivery before the mask at full load.
+  task automatic measure_after_mask(string label, int boundary, int before_slot, bit full,
+                                    output real figure);
     int first_slot;
     int windows;
+    real kept;
     real offered;
+    real earlier;
+    real ideal_figure;
+    real ideal_earlier;
+    real bound;
+    real ideal_bound;
     first_slot = boundary + SlotsSettle;
+    kept = real'(M - 1) / M;
     // later windows only where the masked fabric is not overloaded
     windows = shipped_size() ? WindowsShown : 1;
     while (cycle < slot0_cycle + longint'(first_slot + windows * SlotsMeasured + 4) *
@@ -654,23 +699,43 @@ module tb_faults
       wait_cycles(SlotCycles);
       collect_log();
     end
-    figure  = window_share(delivered_in_slot, first_slot);
+    figure = window_share(delivered_in_slot, first_slot);
     offered = window_share(offered_in_slot, first_slot);
-    $display("tb: %s: boundary slot %0d, window slots %0d to %0d", label, boundary, first_slot,
-             first_slot + SlotsMeasured - 1);
-    $display("tb: %s: throughput %0.4f of slot capacity, offered %0.4f, target %0.4f", label,
-             figure, offered, 7.0 / 8.0);
+    earlier = window_share(delivered_in_slot, before_slot - SlotsMeasured);
+    ideal_figure = ideal.share(first_slot, SlotsMeasured);
+    ideal_earlier = ideal.share(before_slot - SlotsMeasured, SlotsMeasured);
+    if (full) begin
+      bound = kept * earlier - SamplingTolerance;
+      ideal_bound = kept * ideal_earlier - SamplingTolerance;
+    end else begin
+      bound = (offered < kept ? offered : kept) - SamplingTolerance;
+      ideal_bound = bound;
+    end
+    $display("tb: %s: boundary slot %0d, window slots %0d to %0d, before the mask slots %0d to %0d",
+             label, boundary, first_slot, first_slot + SlotsMeasured - 1,
+             before_slot - SlotsMeasured, before_slot - 1);
+    $display("tb: %s: delivered %0.4f of slot capacity, offered %0.4f, delivered before %0.4f", label,
+             figure, offered, earlier);
+    $display("tb: %s: ideal-mask model %0.4f, before %0.4f, its bound %0.4f", label, ideal_figure,
+             ideal_earlier, ideal_bound);
     for (int w = 1; w < windows; w++) begin
-      $display("tb: %s: slots %0d to %0d, throughput %0.4f, offered %0.4f, not checked", label,
-               first_slot + w * SlotsMeasured, first_slot + (w + 1) * SlotsMeasured - 1,
+      $display("tb: %s: slots %0d to %0d, delivered %0.4f, offered %0.4f, ideal-mask model %0.4f",
+               label, first_slot + w * SlotsMeasured, first_slot + (w + 1) * SlotsMeasured - 1,
                window_share(delivered_in_slot, first_slot + w * SlotsMeasured),
-               window_share(offered_in_slot, first_slot + w * SlotsMeasured));
+               window_share(offered_in_slot, first_slot + w * SlotsMeasured),
+               ideal.share(first_slot + w * SlotsMeasured, SlotsMeasured));
+    end
+    if (figure < ideal_figure - SamplingTolerance) begin
+      $display("tb: %s: delivered %0.4f below the ideal-mask model by more than the tolerance",
+               label, figure);
     end
     if (!shipped_size()) begin
-      $display("tb: %s: the 7/8 target is checked at %0d ports only", label,
+      $display("tb: %s: bound %0.4f, checked at %0d ports only", label, bound,
                ShippedSize * ShippedSize);
-    end else if (figure < 7.0 / 8.0) begin
-      tb_fail($sformatf("%s: throughput %0.4f below 7/8 of slot capacity", label, figure));
+    end else if (figure < bound) begin
+      tb_fail($sformatf("%s: delivered %0.4f below the bound %0.4f", label, figure, bound));
+    end else begin
+      $display("tb: %s: delivered %0.4f meets the bound %0.4f", label, figure, bound);
     end
   endtask
 
@@ -764,32 +829,45 @@ module tb_faults
     end
   endtask
 
-  // mask by software, or by a failed CM reaching the threshold
+  // mask by software, or by a failed CM reaching the threshold, at 80% or full load
   task automatic test_mask_target();
     string mode;
+    string load_name;
+    bit full;
     real figure_software;
     real figure_auto;
     int central;
     int masks_before;
     int boundary;
+    int failed_slot;
+    int written;
     if (!$value$plusargs("mask=%s", mode)) mode = "both";
-    // at 16 ports one masked CM leaves 3/4 of capacity, below the offered load
+    if (!$value$plusargs("load=%s", load_name)) load_name = "80";
+    full = load_name == "full";
+    // at 16 ports and at full load the masked fabric is overloaded
     scoreboard.allow_limit_drops = 1;
     central = M - 1;
     figure_software = 0.0;
     figure_auto = 0.0;
-    warm_up(MaskTargetLoad, 200);
+    ideal = new(N, M, K, scheme_e'(Scheme), ImCellCapacity, VoqLimitMax);
+    ideal.dispatch.ideal_mask = 1'b1;
+    ideal_compared = 0;
+    ideal_agreed = 0;
+    warm_up(full ? FullLoad : MaskTargetLoad, MaskWarmupSlots);
+    $display("tb: ideal-mask model equal to the checked model in %0d of %0d link slots before the mask",
+             ideal_agreed, ideal_compared);
 
     if (mode != "auto") begin
       masks_before = mask_slots.size();
       wait_cycles(int'($urandom_range(SlotCycles - 1)));
+      written = int'(slot_number);
       reg_write(AKM_CM_MASK, 32'(1 << central));
       wait_mask(1 << central, 8);
       if (mask_slots.size() == masks_before) begin
         tb_fail("no mask broadcast after the software mask");
       end else begin
         boundary = mask_boundary(masks_before);
-        measure_after_mask("software mask", boundary, figure_software);
+        measure_after_mask("software mask", boundary, written, full, figure_software);
         check_none_after(central, boundary);
       end
       collect_log();
@@ -804,8 +882,8 @@ module tb_faults
 
     if (mode != "software") begin
       masks_before = mask_slots.size();
-      fabric.dut.u_fault_bfm.hold_central_idle(central, int'(slot_number) + 2,
-                                        int'(slot_number) + HeldSlots);
+      failed_slot = int'(slot_number) + 2;
+      fabric.dut.u_fault_bfm.hold_central_idle(central, failed_slot, int'(slot_number) + HeldSlots);
       for (int s = 0; s < 100 && mask_slots.size() == masks_before; s++) begin
         wait_slots(1);
         collect_log();
@@ -814,7 +892,7 @@ module tb_faults
         tb_fail("no automatic mask after the CM failed");
       end else begin
         boundary = mask_boundary(masks_before);
-        measure_after_mask("automatic mask", boundary, figure_auto);
+        measure_after_mask("automatic mask", boundary, failed_slot, full, figure_auto);
         check_none_after(central, boundary);
         check_failure_boundary(central, DefaultThreshold, boundary);
       end
@@ -826,8 +904,10 @@ module tb_faults
     collect_log();
     fabric.dut.u_fault_bfm.disarm();
     check_each_lost_cell(central);
-    $display("tb: mask target figures: software %0.4f, automatic %0.4f, target %0.4f",
-             figure_software, figure_auto, 7.0 / 8.0);
+    $display("tb: mask target figures at %s load: software %0.4f, automatic %0.4f", load_name,
+             figure_software, figure_auto);
+    $display("tb: ideal-mask model: %0d cells admitted, %0d dropped at a blocked VOQ, peak %0d cells in an IM",
+             ideal.admitted, ideal.limit_drops, ideal.peak_im_cells);
   endtask
 
   // a failed CM under full load, with the error log read only after the run
