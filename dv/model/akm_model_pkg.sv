@@ -879,7 +879,7 @@ package akm_model_pkg;
           v = dispatch.dispatch_queue[i][r];
           if (v == Idle) continue;
           arrival.source = i;
-          arrival.cycle = cycle + 1 + r + ImToOmLatency;
+          arrival.cycle  = cycle + 1 + r + ImToOmLatency;
           output_queue[(v%k)*n+v/k].push_back(arrival);
           im_cells[i]--;
         end
