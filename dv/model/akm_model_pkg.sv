@@ -718,11 +718,13 @@ package akm_model_pkg;
     int     source;
   } egress_cell_t;
 
-  // first ingress beat in the cycle after the offer, admission in the cycle after the last
-  localparam int IngressStartDelay = 1;
+  // the source models start a cell in the second cycle after it is handed over, and the cell is
+  // admitted in the cycle after its last beat
+  localparam int IngressStartDelay = 2;
   localparam int StagingCells = 2;
-  // earliest egress read of beat 0 after its om write, and the read to the first egress beat
-  localparam int EgressReadDelay = 2;
+  // an om queue is read from the cycle after its enqueue at the write of beat 0, and the first
+  // egress beat follows the read by 3 cycles
+  localparam int EgressReadDelay = 1;
   localparam int EgressBeatDelay = 3;
   // egress read of beat 0 to the freed pulse, and the pulse to its credit message in the input
   // register of the im, one cycle behind the bus
@@ -870,10 +872,11 @@ package akm_model_pkg;
       end
     endfunction
 
-    // cells of the data slot that starts after this edge
+    // cells of the data slot that starts after this edge, queued at each port in the order of
+    // their om writes, which follow the link index
     function void collect_dispatch();
-      for (int i = 0; i < k; i++) begin
-        for (int r = 0; r < m; r++) begin
+      for (int r = 0; r < m; r++) begin
+        for (int i = 0; i < k; i++) begin
           int v;
           egress_cell_t arrival;
           v = dispatch.dispatch_queue[i][r];

@@ -59,6 +59,9 @@ module tb_model_mask;
     real difference_sum;
     real difference_square_sum;
     int early_differences;
+    real spread_sum;
+    real spread_square_sum;
+    int spread_below;
 
     if (!$value$plusargs("scheme=%s", scheme_name)) scheme_name = "crrd";
     if (!$value$plusargs("load=%d", load)) load = 800;
@@ -77,6 +80,9 @@ module tb_model_mask;
     difference_sum = 0.0;
     difference_square_sum = 0.0;
     early_differences = 0;
+    spread_sum = 0.0;
+    spread_square_sum = 0.0;
+    spread_below = 0;
     for (int x = 0; x < Models; x++) begin
       figure_sum[x] = 0.0;
       misses[x] = 0;
@@ -121,6 +127,16 @@ module tb_model_mask;
         end
       end
 
+      // sampling spread of the unmasked fabric in the window before the mask
+      begin
+        real spread;
+        spread = model[IdealModel].share(warmup_slots - SlotsMeasured, SlotsMeasured) -
+            offered_share(warmup_slots - SlotsMeasured);
+        spread_sum += spread;
+        spread_square_sum += spread ** 2;
+        if (spread < -SamplingTolerance) spread_below++;
+      end
+
       offered = offered_share(boundary + SlotsSettle);
       for (int x = 0; x < Models; x++) begin
         real earlier;
@@ -149,6 +165,10 @@ module tb_model_mask;
     $display("model mask: fabric rule less ideal mask, mean %0.4f, standard deviation %0.4f",
              difference_sum / seeds,
              $sqrt(difference_square_sum / seeds - (difference_sum / seeds) ** 2));
+    $display(
+        "model mask: before the mask, delivered less offered, mean %0.4f, standard deviation %0.4f, %0d seeds below the tolerance",
+        spread_sum / seeds, $sqrt(spread_square_sum / seeds - (spread_sum / seeds) ** 2),
+        spread_below);
     if (early_differences > 0) begin
       errors++;
       $error("model mask: the models differ in %0d slots before the boundary", early_differences);
