@@ -730,6 +730,8 @@ package akm_model_pkg;
   // register of the im, one cycle behind the bus
   localparam int FreedDelay = 10;
   localparam int CreditSendDelay = 3;
+  // a lost pulse in the beat-0 cycle of the cell to its credit message in the input register
+  localparam int LostCreditDelay = 3;
 
   // The ingress ports, IM buffers, OMs and credit loop around a dispatch model, timed by the
   // interface description, so that a run depends on the offered cells alone. Cycle 0 is the
@@ -760,6 +762,12 @@ package akm_model_pkg;
     int peak_im_cells;
     longint waiting_cycles;
 
+    // A failed CM: the cells of its link from a data slot on never arrive, and the om returns
+    // each credit when it finds the cell lost in its beat-0 cycle.
+    int failed_link;
+    int failed_from_slot;
+    longint lost_cells;
+
     function new(int ports, int links, int modules, scheme_e scheme_select, int capacity,
                  int limit);
       n = ports;
@@ -777,6 +785,9 @@ package akm_model_pkg;
       delivered = 0;
       peak_im_cells = 0;
       waiting_cycles = 0;
+      failed_link = -1;
+      failed_from_slot = 0;
+      lost_cells = 0;
     endfunction
 
     // a cell handed to ingress port p at the end of the given cycle
@@ -852,7 +863,7 @@ package akm_model_pkg;
         message.source = output_queue[port][0].source;
         message.cycle  = cycle + FreedDelay + CreditSendDelay;
         void'(output_queue[port].pop_front());
-        credit_queue[port].push_back(message);
+        queue_credit(port, message);
         first_beat = cycle + EgressBeatDelay;
         if (delivered_in_slot.exists(first_beat / SlotCycles)) begin
           delivered_in_slot[first_beat/SlotCycles]++;
@@ -865,11 +876,18 @@ package akm_model_pkg;
 
     function void send_credits();
       for (int port = 0; port < fabric_ports; port++) begin
-        if (credit_queue[port].size() == 0) continue;
-        if (credit_queue[port][0].cycle != cycle) continue;
-        dispatch.credit(credit_queue[port][0].source, port / n, port % n, 1);
-        void'(credit_queue[port].pop_front());
+        while (credit_queue[port].size() > 0 && credit_queue[port][0].cycle <= cycle) begin
+          dispatch.credit(credit_queue[port][0].source, port / n, port % n, 1);
+          void'(credit_queue[port].pop_front());
+        end
       end
+    endfunction
+
+    function void queue_credit(int port, egress_cell_t message);
+      int place;
+      place = credit_queue[port].size();
+      while (place > 0 && credit_queue[port][place-1].cycle > message.cycle) place--;
+      credit_queue[port].insert(place, message);
     endfunction
 
     // cells of the data slot that starts after this edge, queued at each port in the order of
@@ -883,8 +901,14 @@ package akm_model_pkg;
           if (v == Idle) continue;
           arrival.source = i;
           arrival.cycle  = cycle + 1 + r + ImToOmLatency;
-          output_queue[(v%k)*n+v/k].push_back(arrival);
           im_cells[i]--;
+          if (r == failed_link && dispatch.slot >= failed_from_slot) begin
+            arrival.cycle += LostCreditDelay;
+            queue_credit((v % k) * n + v / k, arrival);
+            lost_cells++;
+            continue;
+          end
+          output_queue[(v%k)*n+v/k].push_back(arrival);
         end
       end
     endfunction

@@ -14,10 +14,13 @@ module tb_model_mask;
   localparam real SamplingTolerance = 0.01;
   localparam real KeptShare = real'(Size - 1) / Size;
 
-  // the ideal mask and the fabric's mask rule, on the same offered cells
+  // the ideal mask, the fabric's mask rule, and that rule after a CM failure, on the same cells
   localparam int IdealModel = 0;
   localparam int FabricRuleModel = 1;
-  localparam int Models = 2;
+  localparam int FailedModel = 2;
+  localparam int Models = 3;
+  // data slots that lose cells up to the boundary, as in the log depth of one failure
+  localparam int FailedSlots = 6;
 
   akm_fabric_model model[Models];
   int offered_in_slot[int];
@@ -29,6 +32,14 @@ module tb_model_mask;
   scheme_e scheme;
   int errors;
 
+  function automatic string model_name(int x);
+    case (x)
+      IdealModel: return "ideal mask";
+      FabricRuleModel: return "fabric rule";
+      default: return "failed CM";
+    endcase
+  endfunction
+
   function automatic real offered_share(int first_slot);
     longint total;
     total = 0;
@@ -38,7 +49,7 @@ module tb_model_mask;
     return real'(total) / (real'(Ports) * SlotsMeasured);
   endfunction
 
-  // the matches of both models agree until the mask is broadcast
+  // the ideal mask and the fabric rule dispatch alike until the boundary
   function automatic int differing_links();
     int count;
     count = 0;
@@ -55,9 +66,10 @@ module tb_model_mask;
 
   initial begin
     real figure_sum[Models];
+    real difference_sum[Models];
+    real difference_square_sum[Models];
     int misses[Models];
-    real difference_sum;
-    real difference_square_sum;
+    longint lost_sum;
     int early_differences;
     real spread_sum;
     real spread_square_sum;
@@ -77,28 +89,33 @@ module tb_model_mask;
       end
     endcase
     errors = 0;
-    difference_sum = 0.0;
-    difference_square_sum = 0.0;
+    lost_sum = 0;
     early_differences = 0;
     spread_sum = 0.0;
     spread_square_sum = 0.0;
     spread_below = 0;
     for (int x = 0; x < Models; x++) begin
       figure_sum[x] = 0.0;
+      difference_sum[x] = 0.0;
+      difference_square_sum[x] = 0.0;
       misses[x] = 0;
     end
 
     for (int seed = 1; seed <= seeds; seed++) begin
       int boundary;
+      int before_slot;
       real offered;
       real figure[Models];
       void'($urandom(seed));
       offered_in_slot.delete();
+      boundary = warmup_slots + MaskDelaySlots;
+      before_slot = boundary - FailedSlots;
       for (int x = 0; x < Models; x++) begin
         model[x] = new(Size, Size, Size, scheme, ImCellCapacity, VoqLimit);
         model[x].dispatch.ideal_mask = x == IdealModel;
       end
-      boundary = warmup_slots + MaskDelaySlots;
+      model[FailedModel].failed_link = MaskedCentral;
+      model[FailedModel].failed_from_slot = before_slot;
 
       for (int slot = 0; slot < boundary + SlotsSettle + SlotsMeasured + 4; slot++) begin
         for (int slot_cycle = 0; slot_cycle < SlotCycles; slot_cycle++) begin
@@ -130,8 +147,8 @@ module tb_model_mask;
       // sampling spread of the unmasked fabric in the window before the mask
       begin
         real spread;
-        spread = model[IdealModel].share(warmup_slots - SlotsMeasured, SlotsMeasured) -
-            offered_share(warmup_slots - SlotsMeasured);
+        spread = model[IdealModel].share(before_slot - SlotsMeasured, SlotsMeasured) -
+            offered_share(before_slot - SlotsMeasured);
         spread_sum += spread;
         spread_square_sum += spread ** 2;
         if (spread < -SamplingTolerance) spread_below++;
@@ -142,29 +159,31 @@ module tb_model_mask;
         real earlier;
         real bound;
         figure[x] = model[x].share(boundary + SlotsSettle, SlotsMeasured);
-        earlier   = model[x].share(warmup_slots - SlotsMeasured, SlotsMeasured);
+        earlier   = model[x].share(before_slot - SlotsMeasured, SlotsMeasured);
         if (load >= FullLoad) bound = KeptShare * earlier - SamplingTolerance;
         else bound = (offered < KeptShare ? offered : KeptShare) - SamplingTolerance;
         figure_sum[x] += figure[x];
+        difference_sum[x] += figure[x] - figure[IdealModel];
+        difference_square_sum[x] += (figure[x] - figure[IdealModel]) ** 2;
         if (figure[x] < bound) misses[x]++;
         $display(
             "model mask: seed %0d %s: delivered %0.4f, offered %0.4f, before %0.4f, bound %0.4f",
-            seed, x == IdealModel ? "ideal mask" : "fabric rule", figure[x], offered, earlier,
-            bound);
+            seed, model_name(x), figure[x], offered, earlier, bound);
       end
-      difference_sum += figure[FabricRuleModel] - figure[IdealModel];
-      difference_square_sum += (figure[FabricRuleModel] - figure[IdealModel]) ** 2;
+      lost_sum += model[FailedModel].lost_cells;
     end
 
     $display("model mask: %s, load %0d/1000, %0d warm-up slots, %0d seeds", scheme_name, load,
              warmup_slots, seeds);
-    $display("model mask: ideal mask mean %0.4f, %0d seeds below the bound",
-             figure_sum[IdealModel] / seeds, misses[IdealModel]);
-    $display("model mask: fabric rule mean %0.4f, %0d seeds below the bound",
-             figure_sum[FabricRuleModel] / seeds, misses[FabricRuleModel]);
-    $display("model mask: fabric rule less ideal mask, mean %0.4f, standard deviation %0.4f",
-             difference_sum / seeds,
-             $sqrt(difference_square_sum / seeds - (difference_sum / seeds) ** 2));
+    for (int x = 0; x < Models; x++) begin
+      real mean;
+      mean = difference_sum[x] / seeds;
+      $display(
+          "model mask: %s mean %0.4f, %0d seeds below the bound, less the ideal mask %0.4f (standard deviation %0.4f)",
+          model_name(x), figure_sum[x] / seeds, misses[x], mean,
+          $sqrt(difference_square_sum[x] / seeds - mean ** 2));
+    end
+    $display("model mask: the failed CM lost %0.1f cells per seed", real'(lost_sum) / seeds);
     $display(
         "model mask: before the mask, delivered less offered, mean %0.4f, standard deviation %0.4f, %0d seeds below the tolerance",
         spread_sum / seeds, $sqrt(spread_square_sum / seeds - (spread_sum / seeds) ** 2),
