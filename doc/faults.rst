@@ -191,6 +191,43 @@ automatically, and every automatic mask after an unmask needs a full
 (``EvCmThreshold``) crosses again only after its count is cleared, which a
 mask and unmask by software does.
 
+Throughput after a mask
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With one CM masked every IM keeps ``M - 1`` of its ``M`` links, so the fabric
+can carry at most ``(M - 1)/M`` of its slot capacity, 7/8 at 64 ports. The
+requirement masks a CM under 80% load and asks that throughput settle to 7/8
+of capacity within 16 slots. At 80% offered load 7/8 of slot capacity is
+more than is offered, and no fabric delivers more than it is offered for
+long, so the figure is read as the capacity that the fabric keeps. From the
+boundary ``S`` the fabric has 7/8 of its capacity, and from slot ``S + 16``
+on it carries all that this capacity can carry. The target holds for the
+software and the automatic mask, and is met when, over the 64 slots from
+``S + 16`` to ``S + 79``, the delivered throughput reaches the bound below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offered load
+     - bound on the delivered throughput
+   * - 80% uniform Bernoulli
+     - The offered throughput of the same slots or 7/8 of slot capacity,
+       whichever is smaller.
+   * - Full, a cell at every ingress port in every slot
+     - 7/8 of the throughput delivered over the 64 slots before the mask is
+       written, or before the CM fails for the automatic mask.
+
+Throughput is the number of cells whose first egress beat falls in the
+slots, divided by ``P`` times the number of slots. At 80% load the kept
+capacity is never the limit, so the full-load case is added to show that the
+capacity is kept. Its bound is taken from the same fabric before the mask and
+not from slot capacity, because at full load an unmasked fabric delivers less
+than its slot capacity by the matching's own losses, which are not a cost of
+the mask. The other half of the target, that the cells lost are at most those
+in flight on the CM and that each is logged, stands as the requirement gives
+it. The verification manual (Fault tests, Mask target) gives the warm-up and
+the sampling tolerance with which the bound is checked.
+
 Credit resynchronization
 ------------------------
 

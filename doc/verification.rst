@@ -439,6 +439,38 @@ cells per IM. Phase 1 of matching ``s+1`` then runs on pointers that do not
 include the grants of matching ``s`` and repeats its choices, so the
 desynchronization that section 3 of the reference relies on is lost.
 
+Ideal mask
+~~~~~~~~~~
+
+With ``ideal_mask`` set, the model masks a CM as an ideal fabric would. From
+the boundary ``S`` phase 1 leaves out the masked links, while the CM still
+serves the matching of slot ``S - 1``, so no match is lost and the last cells
+cross it in data slot ``S + 1``. Resync changes are ignored, so no VOQ is
+frozen.
+
+``akm_fabric_model`` (in the same package) runs a dispatch model from the
+offered cells alone, with the ingress ports, the IM buffers, the OMs and the
+credit loop modelled by their timing in the interface description. A cell
+offered at the end of cycle ``c`` starts its 8 beats at its ingress port in
+cycle ``c + 1``, or after the port's previous cell, and is admitted in the
+cycle after its last beat. It waits in a staging of two cells while its IM
+has no free row, and it is dropped when its VOQ is blocked, with the lanes
+taken as evenly filled. The OM side is timed as in the model-only throughput
+bench. Every dispatched cell is delivered and returns its credit, and it is
+counted in the slot of its first egress beat, 3 cycles after the egress read
+starts.
+
+The mask-target test places one such model with the ideal mask beside the
+fabric and feeds it from two sources only: every cell that the traffic
+generator hands to a source model, with its cycle counted from slot 0, and
+the mask broadcast of the fabric (``mask_update`` and ``mask_value``), so
+that it masks the same CM at the same boundary. It takes no admission,
+credit, resync, request, grant or dispatch from the fabric, so its result
+depends on the traffic, the seed and the mask slot alone. As a check of the
+feed, the test compares the model's dispatch on every link with that of the
+schedule checker up to the first mask broadcast, and prints the count of
+equal link slots.
+
 Top-level testbench
 -------------------
 
@@ -3077,17 +3109,19 @@ Tests
        from the write slot plus 5, cells use it again after the unmask, no
        cell is lost or duplicated and no lost cell is counted.
    * - ``mask_target``
-     - 80% uniform load, ``VOQ_LIMIT`` at 1023. With ``+mask=software`` CM
-       ``M-1`` is masked through ``CM_MASK``. With ``+mask=auto`` every
-       output of CM ``M-1`` is held idle until the end of the test, and the
-       reset ``LINK_THRESHOLD`` masks it. Without the plusarg the test does
-       both, unmasking in between.
+     - 80% uniform load (``+load=80``, the default) or a cell at every
+       ingress port in every slot (``+load=full``), ``VOQ_LIMIT`` at 1023,
+       2,000 warm-up slots. With ``+mask=software`` CM ``M-1`` is masked
+       through ``CM_MASK``. With ``+mask=auto`` every output of CM ``M-1``
+       is held idle until the end of the test, and the reset
+       ``LINK_THRESHOLD`` masks it. Without the plusarg the test does both,
+       unmasking in between.
      - No cell is dispatched on the CM after the boundary slot. The software
        mask loses no cell. After the failure the boundary is the one
        predicted from the lost cells, every lost cell has its own
        ``EvLinkLost`` entry, one ``EvCmMaskAuto`` is logged, and nothing else
        is lost. At ``N = M = K = 8`` the throughput of the measured window
-       must reach 7/8 of slot capacity (see below).
+       must reach the bound of the target (see Mask target below).
    * - ``og_emptied``
      - CRRD-OG. 120 rounds from an empty fabric in which IM 0 holds one cell
        for OM 1 and every port sends a cell to OM 0.
@@ -3286,81 +3320,183 @@ readers correcting in one cycle.
 Mask target
 ~~~~~~~~~~~
 
-The specification states the target without a measuring window. The test
-takes the boundary slot ``S`` of the mask (the first slot in which it takes
-effect, two slots after its broadcast), lets the 16 slots of the target pass
-and measures the 64 slots from ``S + 16`` to ``S + 79``. Throughput is the
-number of cells whose first egress beat falls in those slots, divided by
-``P`` times 64. The offered throughput of the same slots is the number of
-cells that the traffic generator hands to the source models in them, divided
-the same way. At ``N = M = K = 8`` the delivered throughput is compared with
-7/8 of slot capacity. The three 64-slot windows that follow are printed as
-well, unchecked. At ``N = M = K = 4`` one masked CM leaves 3/4 of the
-capacity, below the offered 80%, so ``fault_mask_target`` prints the figure
-of the window without a check and lets the scoreboard attribute the VOQ
-limit drops of the overload.
+``mask_target`` checks the target as the faults description reads it
+(Faults and recovery, Throughput after a mask). ``+load=80`` offers 80%
+uniform Bernoulli load and ``+load=full`` a cell at every ingress port in
+every slot, both with uniform destinations, ``tready`` high and
+``VOQ_LIMIT`` at 1023. After 2,000 warm-up slots CM ``M-1`` is masked, by a
+write of ``CM_MASK`` in a random slot cycle (``+mask=software``) or by
+holding every output of the CM idle from two slots later until the reset
+``LINK_THRESHOLD`` masks it (``+mask=auto``). The boundary ``S`` is the slot
+of the mask broadcast plus 2. Delivered throughput counts the cells by the
+slot of their first egress beat at the sink models, and offered throughput
+counts the cells that the traffic generator hands to the source models in
+each slot. The test checks the window from ``S + 16`` to ``S + 79``, and
+prints the 64 slots before the slot of the write (or of the first held
+slot) and the three windows that follow, each with the figure of the
+ideal-mask model (see Transaction model, Ideal mask) in the same slots.
+When the fabric delivers less than the ideal-mask model by more than the
+tolerance, the test says so without failing.
 
-The offered load is 80%, below the 7/8 (87.5%) of slot capacity that the
-fabric keeps with one CM masked, and delivered throughput cannot exceed the
-offered one for long. The comparison with 7/8 of slot capacity therefore
-fails for every build, whatever the fabric does, and the six rows at 64 ports
-are known failures. The table shows how close each build comes to carrying
-the offered load.
+Warm-up. The unmasked fabric must be in steady state at the row's load
+before the mask. The transaction model alone shows how long that takes. At
+80% load CMSD and CRRD-OG deliver the offered load after about 200 slots,
+while CRRD delivers 73% to 78% of slot capacity for the first 1,000 slots
+and reaches the offered load after about 1,500, because its pointers
+desynchronize only once its queues are deep. At full load the offered load
+is above slot capacity, so delivery is limited by the fabric's own slot
+capacity and matching, and the IM queues grow by what is not carried.
+Steady state there means that the delivery of a 64-slot window has stopped
+rising. It reaches 95% to 99% of slot capacity within about 1,000 slots and
+then stays within about 1.5 points, while the IM queues keep growing (in
+CRRD to 1,971 cells of an IM by slot 3,600, with cells dropped at blocked
+VOQs). 2,000 warm-up slots cover both loads and equal the warm-up of the
+throughput target.
 
-.. list-table:: ``mask_target`` at ``N = M = K = 8``, seed 1, delivered and offered share of slot capacity
+Tolerance. The delivered throughput is checked against its bound less one
+point of slot capacity, which is 41 cells of the 4,096 port-slots of a
+window at 64 ports. The bound compares counts over a single window, and the
+cells delivered in a window differ from those offered in it by the change in
+the number of cells held in the fabric over the window, which is random.
+One point keeps a fabric that carries all it can from failing in most
+windows and is small against the 12.5 points that one CM carries. It does
+not cover the whole spread, above all in CRRD (see Model-only figures
+below), so a miss is compared with the ideal-mask model of the same window
+before it is charged to the fabric.
+
+At ``N = M = K = 4`` one masked CM leaves 3/4 of the capacity, below the
+offered 80%, so the reading bounds delivery by 3/4 of slot capacity.
+``fault_mask_target`` prints that bound and the figures without checking
+them. Its window holds 1,024 port-slots, a quarter of the 64-port window,
+so its spread is about twice the one the tolerance was set for, and the
+masked fabric is overloaded, so the check would measure the matching's
+saturation on three links rather than the mask. With seed 1 the fabric
+delivered 66.50% after the software mask and 66.80% after the automatic
+mask against the bound of 74%, and the ideal-mask model 66.02% and 68.16%.
+
+Model-only figures
+^^^^^^^^^^^^^^^^^^
+
+``tb_model_mask`` runs the transaction model alone at ``N = M = K = 8`` on
+20 seeds of the same traffic, with the same warm-up, boundary, window and
+bound, once with the ideal mask and once with the fabric's own mask rule
+(the phase-1 matches of slot ``S - 1`` onto the masked link are lost), on
+the same offered cells and through the port and OM timing of
+``akm_fabric_model``. It checks that both dispatch alike up to the boundary,
+and fails when the ideal mask misses the bound in any seed. The rows
+``model_mask_80_*`` and ``model_mask_full_*`` (group ``model``) run it, for
+example with::
+
+  tools/simulate --filelist dv/model/model.f --top tb_model_mask --seed 1 --plusarg scheme=crrd --plusarg load=800
+
+.. list-table:: ``tb_model_mask``, 20 seeds, 2,000 warm-up slots, delivered share of slot capacity over ``S + 16`` to ``S + 79``
    :header-rows: 1
 
    * - row
-     - ``S+16`` to ``S+79``
-     - ``S+80`` to ``S+143``
-     - ``S+144`` to ``S+207``
-     - ``S+208`` to ``S+271``
-   * - ``fault_mask_target_software_crrd``
-     - 69.97%, offered 80.49%
-     - 68.70%, offered 79.13%
-     - 74.17%, offered 81.10%
-     - 75.78%, offered 79.39%
-   * - ``fault_mask_target_software_cmsd``
-     - 75.85%, offered 80.49%
-     - 75.88%, offered 79.13%
-     - 77.91%, offered 81.10%
-     - 79.17%, offered 79.39%
-   * - ``fault_mask_target_software_crrd_og``
-     - 78.39%, offered 80.49%
-     - 78.71%, offered 79.13%
-     - 78.96%, offered 81.10%
-     - 79.64%, offered 79.39%
-   * - ``fault_mask_target_auto_crrd``
-     - 69.02%, offered 80.40%
-     - 70.58%, offered 78.91%
-     - 73.00%, offered 81.03%
-     - 75.12%, offered 79.66%
-   * - ``fault_mask_target_auto_cmsd``
-     - 75.63%, offered 80.40%
-     - 75.42%, offered 78.91%
-     - 79.22%, offered 81.03%
-     - 78.96%, offered 79.66%
-   * - ``fault_mask_target_auto_crrd_og``
-     - 77.76%, offered 80.40%
-     - 78.56%, offered 78.91%
-     - 79.79%, offered 81.03%
-     - 79.64%, offered 79.66%
+     - ideal mask, mean
+     - seeds below the bound
+     - fabric rule less ideal mask
+     - failed CM less ideal mask
+   * - ``model_mask_80_crrd``
+     - 74.00%
+     - 20 of 20
+     - +0.02 (0.68)
+     - -0.52 (0.73)
+   * - ``model_mask_80_cmsd``
+     - 75.36%
+     - 20 of 20
+     - -0.11 (0.47)
+     - -0.29 (0.47)
+   * - ``model_mask_80_crrd_og``
+     - 77.40%
+     - 20 of 20
+     - -0.06 (0.34)
+     - -0.24 (0.34)
+   * - ``model_mask_full_crrd``
+     - 88.27%
+     - 0 of 20
+     - -0.02 (0.34)
+     - -0.78 (0.35)
+   * - ``model_mask_full_cmsd``
+     - 94.02%
+     - 0 of 20
+     - -0.09 (0.14)
+     - -0.80 (0.20)
+   * - ``model_mask_full_crrd_og``
+     - 93.24%
+     - 0 of 20
+     - -0.18 (0.57)
+     - -0.92 (0.72)
 
-The schedule checker found no mismatch in these runs, so the fabric
-dispatches as the transaction model predicts, and the shortfall against the
-offered load comes from the matching schemes as specified. With one CM
-masked the offered load is 91% of the remaining capacity, and CRRD keeps its
-pointers desynchronized only with deep queues (see the model-only
-throughput), which take far longer than 16 slots to build.
+The differences are mean points of slot capacity over the seeds, with their
+standard deviation in parentheses. The failed CM loses the cells of its link
+in the six data slots up to ``S``, as in the log depth derivation of the
+faults description, 44 to 55 cells per seed. Its window before the mask
+ends where the failure starts, and so does that of the other two.
 
-The software mask loses no cell in any build. After the CM failure the
-boundary slot is the predicted one, and the 42 (CRRD), 42 (CMSD) and 47
-(CRRD-OG) lost cells each have their own log entry. The figures were
-measured by ``make test`` in the rows of the table, each of which runs, for
-example::
+The fabric's own mask rule costs nothing that the seeds can resolve. A
+failed CM costs 0.2 to 0.5 points at 80% load and about 0.8 to 0.9 points at
+full load. At full load the first window after the mask still drains the OM
+buffers, which hold fewer cells when the cells of the failed link never
+reached them. At 80% load even the ideal mask misses the bound in every
+seed, on average by about 5 points in CRRD, 4 in CMSD and 2 in CRRD-OG. With one CM masked the offered 80% is 91% of the
+kept capacity, and the matching needs more than 16 slots, and in CRRD deeper
+queues, to carry it again (see Model-only throughput). This is the schemes'
+own transient, which no fault handling can remove. At full load the ideal
+mask meets its bound in every seed with 5 to 9 points to spare.
 
-  tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=8 --param M=8 --param K=8 --param Scheme=0 --plusarg test=mask_target --plusarg mask=software --seed 1
+The same runs measure the sampling spread behind the tolerance. At 80% load
+the unmasked model delivered, in the 64 slots before the failure, less than
+the offered load of those slots by more than one point in 8 of 20 seeds
+with CRRD, 2 with CMSD and none with CRRD-OG, with standard deviations of
+the difference of 1.9, 0.8 and 0.4 points. CRRD is the noisiest because its
+queues, and with them its delivery, swing widely at 80% load.
 
+Results
+^^^^^^^
+
+The rows ``fault_mask_target_80_*`` and ``fault_mask_target_full_*`` of the
+test table run the test at ``N = M = K = 8``, for example with::
+
+  tools/simulate --filelist dv/tb/tb_faults.f --top tb_faults --param N=8 --param M=8 --param K=8 --param Scheme=0 --plusarg test=mask_target --plusarg load=80 --plusarg mask=software --seed 1
+
+.. list-table:: ``mask_target`` at ``N = M = K = 8``, seed 1, share of slot capacity over ``S + 16`` to ``S + 79``
+   :header-rows: 1
+
+   * - row
+     - delivered
+     - offered, or delivered before the mask
+     - bound
+     - ideal-mask model
+     - fabric less model, points
+     - verdict
+   * - ``fault_mask_target_80_software_crrd``
+     - 76.07%
+     - offered 80.00%
+     - 79.00%
+     - 76.54%
+     - -0.47
+     - failed, below the bound
+   * - ``fault_mask_target_full_software_crrd``
+     - 90.72%
+     - before 96.26%
+     - 83.23%
+     - 90.82%, before 96.26%
+     - -0.10
+     - passed
+   * - ``fault_mask_target_full_auto_crrd``
+     - 90.01%
+     - before 96.31%
+     - 83.27%
+     - 90.97%, before 96.31%
+     - -0.96
+     - passed
+
+In every row the ideal-mask model dispatched exactly as the fabric on every
+link up to the mask broadcast (155,968 link slots), so both start the mask
+from the same state, and the schedule checker found no mismatch. No row
+froze a VOQ or took a resync reply. The rows missing from the table have not
+been run with this test yet.
 Planted test bugs (mutants)
 ---------------------------
 
