@@ -3291,11 +3291,12 @@ that no OM pair holds more than 8 cells.
 One output stalled under uniform traffic is the ``stall`` test of
 ``tb_fabric``.
 
-Every test above passes with seed 1 in ``make test``, except the six rows
-of ``mask_target`` at ``N = M = K = 8``, which fail the throughput comparison
-only (see below and the known issues). With the schedule check on, every
-fault test compared its dispatches without a mismatch, from 1 cell in
-``grant_last_cell`` to 27,180 in the 64-port mask target rows. In
+Every test above passes with seed 1 in ``make test``, except the rows of
+``mask_target`` at ``N = M = K = 8`` and 80% load, which fail the throughput
+bound only (see Mask target below and the known issues). With the schedule
+check on, every fault test compared its dispatches without a mismatch, from
+1 cell in ``grant_last_cell`` to 174,144 in the 64-port mask target rows at
+full load. In
 ``cm_failure_log`` CM 2 lost 37 cells, each with its own entry, and the log
 held 38 entries after the run against the 49 of the depth derivation. In
 ``lost_events`` at ``N = M = K = 8`` the merges lost 321 of the 384 ingress
@@ -3339,19 +3340,21 @@ When the fabric delivers less than the ideal-mask model by more than the
 tolerance, the test says so without failing.
 
 Warm-up. The unmasked fabric must be in steady state at the row's load
-before the mask. The transaction model alone shows how long that takes. At
-80% load CMSD and CRRD-OG deliver the offered load after about 200 slots,
-while CRRD delivers 73% to 78% of slot capacity for the first 1,000 slots
-and reaches the offered load after about 1,500, because its pointers
-desynchronize only once its queues are deep. At full load the offered load
-is above slot capacity, so delivery is limited by the fabric's own slot
-capacity and matching, and the IM queues grow by what is not carried.
-Steady state there means that the delivery of a 64-slot window has stopped
-rising. It reaches 95% to 99% of slot capacity within about 1,000 slots and
-then stays within about 1.5 points, while the IM queues keep growing (in
-CRRD to 1,971 cells of an IM by slot 3,600, with cells dropped at blocked
-VOQs). 2,000 warm-up slots cover both loads and equal the warm-up of the
-throughput target.
+before the mask. The model-only runs below show how long that takes, since
+for their first seed they print the unmasked delivery of every 128th 64-slot
+window. At 80% load CMSD and CRRD-OG deliver the offered load from about
+slot 128 on. CRRD delivers 71% to 77% of slot capacity in the windows from
+slot 128 to 703 and the offered load only from about slot 800 on, because
+its pointers desynchronize only once its queues are deep. At full load the
+offered load is above slot capacity, so delivery is limited by the fabric's
+own slot capacity and matching, and the IM queues grow by what is not
+carried. Steady state there means that the delivery of a 64-slot window has
+stopped rising. CRRD reaches 95% of slot capacity by slot 1,024 and then
+stays between 95% and 98%, and CMSD and CRRD-OG stay between 96% and 99%
+from about slot 512 on, while the queues keep growing (the fullest IM of
+CRRD held 1,419 cells by the end of the run, averaged over the seeds, with
+no cell dropped). 2,000 warm-up slots cover both loads with margin and equal
+the warm-up of the throughput target.
 
 Tolerance. The delivered throughput is checked against its bound less one
 point of slot capacity, which is 41 cells of the 4,096 port-slots of a
@@ -3372,18 +3375,21 @@ so its spread is about twice the one the tolerance was set for, and the
 masked fabric is overloaded, so the check would measure the matching's
 saturation on three links rather than the mask. With seed 1 the fabric
 delivered 66.50% after the software mask and 66.80% after the automatic
-mask against the bound of 74%, and the ideal-mask model 66.02% and 68.16%.
+mask against the bound of 74%, and the ideal-mask model 66.02% and 68.07%.
 
 Model-only figures
 ^^^^^^^^^^^^^^^^^^
 
 ``tb_model_mask`` runs the transaction model alone at ``N = M = K = 8`` on
-20 seeds of the same traffic, with the same warm-up, boundary, window and
-bound, once with the ideal mask and once with the fabric's own mask rule
-(the phase-1 matches of slot ``S - 1`` onto the masked link are lost), on
-the same offered cells and through the port and OM timing of
-``akm_fabric_model``. It checks that both dispatch alike up to the boundary,
-and fails when the ideal mask misses the bound in any seed. The rows
+20 seeds of the same kind of traffic, with the same warm-up, boundary,
+window and bound. Three fabric models take the same offered cells: one with
+the ideal mask, one with the fabric's own mask rule (the phase-1 matches of
+slot ``S - 1`` onto the masked link are lost), and one with that rule after
+a CM failure, whose link loses its cells in the six data slots up to ``S``
+and returns their credits as the OM finds them lost, as in the log depth
+derivation of the faults description. The test checks that the first two
+dispatch alike up to the boundary, and fails when the ideal mask misses the
+bound in any seed. The rows
 ``model_mask_80_*`` and ``model_mask_full_*`` (group ``model``) run it, for
 example with::
 
@@ -3429,10 +3435,9 @@ example with::
      - -0.92 (0.72)
 
 The differences are mean points of slot capacity over the seeds, with their
-standard deviation in parentheses. The failed CM loses the cells of its link
-in the six data slots up to ``S``, as in the log depth derivation of the
-faults description, 44 to 55 cells per seed. Its window before the mask
-ends where the failure starts, and so does that of the other two.
+standard deviation in parentheses. The failed CM lost 44 to 55 cells per
+seed. The window before the mask ends where the failure starts, in all
+three models.
 
 The fabric's own mask rule costs nothing that the seeds can resolve. A
 failed CM costs 0.2 to 0.5 points at 80% load and about 0.8 to 0.9 points at

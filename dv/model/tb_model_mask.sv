@@ -21,6 +21,7 @@ module tb_model_mask;
   localparam int Models = 3;
   // data slots that lose cells up to the boundary, as in the log depth of one failure
   localparam int FailedSlots = 6;
+  localparam int WarmupStride = 128;
 
   akm_fabric_model model[Models];
   int offered_in_slot[int];
@@ -70,6 +71,8 @@ module tb_model_mask;
     real difference_square_sum[Models];
     int misses[Models];
     longint lost_sum;
+    longint peak_sum;
+    longint drop_sum;
     int early_differences;
     real spread_sum;
     real spread_square_sum;
@@ -90,6 +93,8 @@ module tb_model_mask;
     endcase
     errors = 0;
     lost_sum = 0;
+    peak_sum = 0;
+    drop_sum = 0;
     early_differences = 0;
     spread_sum = 0.0;
     spread_square_sum = 0.0;
@@ -144,6 +149,17 @@ module tb_model_mask;
         end
       end
 
+      // approach to steady state before the mask, shown for the first seed
+      if (seed == 1) begin
+        for (int first = 0; first + SlotsMeasured <= before_slot; first += WarmupStride) begin
+          $display("model mask: seed 1 unmasked, slots %0d to %0d, delivered %0.4f, offered %0.4f",
+                   first, first + SlotsMeasured - 1, model[IdealModel].share(first, SlotsMeasured),
+                   offered_share(first));
+        end
+      end
+      peak_sum += model[IdealModel].peak_im_cells;
+      drop_sum += model[IdealModel].limit_drops;
+
       // sampling spread of the unmasked fabric in the window before the mask
       begin
         real spread;
@@ -184,6 +200,9 @@ module tb_model_mask;
           $sqrt(difference_square_sum[x] / seeds - mean ** 2));
     end
     $display("model mask: the failed CM lost %0.1f cells per seed", real'(lost_sum) / seeds);
+    $display(
+        "model mask: ideal mask, peak cells in an IM %0.1f and blocked VOQ drops %0.1f per seed",
+        real'(peak_sum) / seeds, real'(drop_sum) / seeds);
     $display(
         "model mask: before the mask, delivered less offered, mean %0.4f, standard deviation %0.4f, %0d seeds below the tolerance",
         spread_sum / seeds, $sqrt(spread_square_sum / seeds - (spread_sum / seeds) ** 2),
