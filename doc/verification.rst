@@ -3350,8 +3350,8 @@ offered load is above slot capacity, so delivery is limited by the fabric's
 own slot capacity and matching, and the IM queues grow by what is not
 carried. Steady state there means that the delivery of a 64-slot window has
 stopped rising. CRRD reaches 95% of slot capacity by slot 1,024 and then
-stays between 95% and 98%, and CMSD and CRRD-OG stay between 96% and 99%
-from about slot 512 on, while the queues keep growing (the fullest IM of
+stays between 95% and 98%, and CMSD and CRRD-OG stay between 95% and 99%
+from about slot 384 on, while the queues keep growing (the fullest IM of
 CRRD held 1,419 cells by the end of the run, averaged over the seeds, with
 no cell dropped). 2,000 warm-up slots cover both loads with margin and equal
 the warm-up of the throughput target.
@@ -3482,12 +3482,61 @@ test table run the test at ``N = M = K = 8``, for example with::
      - 76.54%
      - -0.47
      - failed, below the bound
+   * - ``fault_mask_target_80_software_cmsd``
+     - 75.10%
+     - offered 80.00%
+     - 79.00%
+     - 74.15%
+     - +0.95
+     - failed, below the bound
+   * - ``fault_mask_target_80_software_crrd_og``
+     - 78.08%
+     - offered 80.00%
+     - 79.00%
+     - 77.78%
+     - +0.30
+     - failed, below the bound
+   * - ``fault_mask_target_80_auto_crrd``
+     - 75.85%
+     - offered 80.05%
+     - 79.05%
+     - 76.51%
+     - -0.66
+     - failed, below the bound
+   * - ``fault_mask_target_80_auto_cmsd``
+     - 74.73%
+     - offered 80.05%
+     - 79.05%
+     - 73.88%
+     - +0.85
+     - failed, below the bound
+   * - ``fault_mask_target_80_auto_crrd_og``
+     - 78.15%
+     - offered 80.05%
+     - 79.05%
+     - 78.17%
+     - -0.02
+     - failed, below the bound
    * - ``fault_mask_target_full_software_crrd``
      - 90.72%
      - before 96.26%
      - 83.23%
      - 90.82%, before 96.26%
      - -0.10
+     - passed
+   * - ``fault_mask_target_full_software_cmsd``
+     - 93.26%
+     - before 97.22%
+     - 84.06%
+     - 93.38%, before 97.22%
+     - -0.12
+     - passed
+   * - ``fault_mask_target_full_software_crrd_og``
+     - 93.04%
+     - before 98.61%
+     - 85.28%
+     - 93.60%, before 98.61%
+     - -0.56
      - passed
    * - ``fault_mask_target_full_auto_crrd``
      - 90.01%
@@ -3496,12 +3545,46 @@ test table run the test at ``N = M = K = 8``, for example with::
      - 90.97%, before 96.31%
      - -0.96
      - passed
+   * - ``fault_mask_target_full_auto_cmsd``
+     - 92.33%
+     - before 97.22%
+     - 84.06%
+     - 93.12%, before 97.22%
+     - -0.79
+     - passed
+   * - ``fault_mask_target_full_auto_crrd_og``
+     - 92.58%
+     - before 98.66%
+     - 85.33%
+     - 92.53%, before 98.66%
+     - +0.05
+     - passed
 
 In every row the ideal-mask model dispatched exactly as the fabric on every
 link up to the mask broadcast (155,968 link slots), so both start the mask
 from the same state, and the schedule checker found no mismatch. No row
-froze a VOQ or took a resync reply. The rows missing from the table have not
-been run with this test yet.
+froze a VOQ or took a resync reply, and the credit checkers found every
+credit returned.
+
+No row delivers less than its ideal-mask model by more than the tolerance.
+The largest gaps, 0.96 and 0.79 points, are in the full-load rows with the
+automatic mask of CRRD and CMSD, where the model-only runs put the cost of
+the cells lost on the failed CM at about 0.8 points on average. The full-load
+rows meet their bound in every build with 7 to 9 points to spare.
+
+The 80% rows miss their bound, and the ideal-mask model misses it in each of
+them too, by 0.9 to 5.2 points. The miss is the schemes' own transient (see
+Model-only figures) and not a cost of the fault handling. In the three
+windows that follow, CRRD-OG comes within 1.5 points of the offered load
+and carries it from ``S + 208`` on, while CMSD stays 2 to 4 points and CRRD
+2 to 7 points below it up to ``S + 271``, as the ideal-mask model does. The
+figures of those windows are printed by the test and not checked.
+
+The other half of the target passes in every row. The software mask loses
+no cell. The automatic mask is decided at the boundary predicted from the
+lost cells, and the 40 to 48 cells lost on the failed CM each have their
+own ``EvLinkLost`` entry.
+
 Planted test bugs (mutants)
 ---------------------------
 
