@@ -450,15 +450,20 @@ frozen.
 
 ``akm_fabric_model`` (in the same package) runs a dispatch model from the
 offered cells alone, with the ingress ports, the IM buffers, the OMs and the
-credit loop modelled by their timing in the interface description. A cell
-offered at the end of cycle ``c`` starts its 8 beats at its ingress port in
-cycle ``c + 1``, or after the port's previous cell, and is admitted in the
+credit loop modelled by their timing. A cell offered at the end of cycle
+``c`` starts its 8 beats at its ingress port in cycle ``c + 2``, as the
+source models do, or after the port's previous cell, and is admitted in the
 cycle after its last beat. It waits in a staging of two cells while its IM
 has no free row, and it is dropped when its VOQ is blocked, with the lanes
-taken as evenly filled. The OM side is timed as in the model-only throughput
-bench. Every dispatched cell is delivered and returns its credit, and it is
-counted in the slot of its first egress beat, 3 cycles after the egress read
-starts.
+taken as evenly filled. A dispatched cell joins the queue of its egress port
+when its beat 0 is written in the OM, ``ImToOmLatency`` cycles after its IM
+read, so the cells of one data slot join in link order. The egress reader
+of OP(j,h) takes it in the first cycle with slot cycle ``h`` after that
+write, since the cell buffer serves a dequeue in the cycle after the
+enqueue, and its first egress beat follows 3 cycles later. Its credit
+message reaches the IM input register 13 cycles after the read. Every
+dispatched cell is delivered and counted in the slot of its first egress
+beat.
 
 The mask-target test places one such model with the ideal mask beside the
 fabric and feeds it from two sources only: every cell that the traffic
@@ -3444,10 +3449,11 @@ failed CM costs 0.2 to 0.5 points at 80% load and about 0.8 to 0.9 points at
 full load. At full load the first window after the mask still drains the OM
 buffers, which hold fewer cells when the cells of the failed link never
 reached them. At 80% load even the ideal mask misses the bound in every
-seed, on average by about 5 points in CRRD, 4 in CMSD and 2 in CRRD-OG. With one CM masked the offered 80% is 91% of the
-kept capacity, and the matching needs more than 16 slots, and in CRRD deeper
-queues, to carry it again (see Model-only throughput). This is the schemes'
-own transient, which no fault handling can remove. At full load the ideal
+seed, on average by about 5 points in CRRD, 4 in CMSD and 2 in CRRD-OG.
+With one CM masked the offered 80% is 91% of the kept capacity, and the
+matching needs more than 16 slots, and in CRRD deeper queues, to carry it
+again (see Model-only throughput). This is the schemes' own transient,
+which no fault handling can remove. At full load the ideal
 mask meets its bound in every seed with 5 to 9 points to spare.
 
 The same runs measure the sampling spread behind the tolerance. At 80% load
@@ -3563,8 +3569,8 @@ test table run the test at ``N = M = K = 8``, for example with::
 In every row the ideal-mask model dispatched exactly as the fabric on every
 link up to the mask broadcast (155,968 link slots), so both start the mask
 from the same state, and the schedule checker found no mismatch. No row
-froze a VOQ or took a resync reply, and the credit checkers found every
-credit returned.
+froze a VOQ or took a resync reply, and the credit invariant of the fabric
+checker held throughout.
 
 No row delivers less than its ideal-mask model by more than the tolerance.
 The largest gaps, 0.96 and 0.79 points, are in the full-load rows with the
