@@ -290,7 +290,8 @@ module akm_fault_bfm
 
     always @(negedge clk) begin
       if (!in_reset && credit_ports[p] && credit_bus[p].message.valid &&
-          (credit_mode == CreditAny ? !credit_bus[p].message.reply : credit_bus[p].message.reply) &&
+          (credit_mode == CreditEvery ||
+           (credit_mode == CreditAny ? !credit_bus[p].message.reply : credit_bus[p].message.reply)) &&
           take(credit_budget)) begin
         message_bad = credit_bus[p].message;
         if (credit_mode == CreditReplyEpoch) begin

@@ -15,7 +15,8 @@ package akm_fault_pkg;
   typedef enum int {
     CreditAny,
     CreditReplyParity,
-    CreditReplyEpoch
+    CreditReplyEpoch,
+    CreditEvery
   } credit_mode_e;
 
 endpackage

@@ -1112,6 +1112,173 @@ module tb_faults
     check_frozen();
   endtask
 
+  // Every lower egress port is resynchronized again as soon as its window ends, because each of
+  // its replies has bad parity, and then the highest port sends one bad credit. A credit on the
+  // bus in cycle x is detected in x + 1 and pending from x + 4, and a port request with no wider
+  // request pending is broadcast within W + N*K + K - 2 cycles of that.
+  localparam int FairWindowCycles = 56;
+  localparam int FairDetectToPending = 3;
+  localparam int FairBoundCycles = FairWindowCycles + N * K + K - 2;
+  localparam int FairSettleSlots = 40;
+  localparam int FairGiveUpSlots = 80;
+  localparam int FairAfterSlots = 16;
+  localparam int FairWindowSlots = 7;
+  localparam int FairPairCredits = 8;
+
+  function automatic bit resync_covers(int scope, int index, int port);
+    if (scope == AKM_RESYNC_SCOPE_PORT) return index == port;
+    if (scope == AKM_RESYNC_SCOPE_OM) return index == port / N;
+    return scope == AKM_RESYNC_SCOPE_ALL;
+  endfunction
+
+  function automatic bit credit_fault_on(int port, int first_slot, int last_slot);
+    foreach (fabric.dut.u_fault_bfm.records[e]) begin
+      if (fabric.dut.u_fault_bfm.records[e].kind == FaultCredit &&
+          fabric.dut.u_fault_bfm.records[e].target == port &&
+          fabric.dut.u_fault_bfm.records[e].slot >= first_slot &&
+          fabric.dut.u_fault_bfm.records[e].slot <= last_slot) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic test_resync_fair();
+    logic [P-1:0] lower;
+    logic [31:0] value;
+    int top;
+    int request_slot;
+    int request_cycle;
+    int pending_cycle;
+    int broadcast_cycle;
+    int disarm_slot;
+    int started;
+    int rerequests;
+    int missed;
+    int in_wait;
+    int short_pairs;
+    bit served[int];
+    require_full_log = 0;
+    set_sinks(ReadyAlways, 100);
+    top = P - 1;
+    lower = '1;
+    lower[top] = 1'b0;
+
+    // one cell to every lower port, and every credit and reply of those ports with bad parity
+    fabric.dut.u_fault_bfm.corrupt_credits(lower, -1, CreditEvery);
+    for (int p = 0; p < top; p++) send(p + 1, p);
+    wait_slots(FairSettleSlots);
+    for (int p = 0; p < top; p++) begin
+      if (!credit_fault_on(p, 0, int'(slot_number))) begin
+        tb_fail($sformatf("no bad credit on port %0d after %0d slots", p, FairSettleSlots));
+      end
+    end
+
+    // one cell to the highest port, whose credit message gets bad parity
+    fabric.dut.u_fault_bfm.credit_ports[top] = 1'b1;
+    send(0, top);
+    request_slot = -1;
+    started = int'(slot_number);
+    while (request_slot < 0 && int'(slot_number) - started < FairGiveUpSlots) begin
+      @(negedge clk);
+      #0;
+      if (credit_fault_on(top, started, int'(slot_number))) begin
+        fabric.dut.u_fault_bfm.credit_ports[top] = 1'b0;
+        request_slot = int'(slot_number);
+        request_cycle = request_slot * SlotCycles + int'(fabric.im_slot_cycle[0]);
+      end
+    end
+    if (request_slot < 0) begin
+      tb_fail($sformatf("no credit message of port %0d within %0d slots", top, FairGiveUpSlots));
+      fabric.dut.u_fault_bfm.disarm();
+      return;
+    end
+
+    // the broadcast that covers the request, while the lower ports keep requesting
+    pending_cycle = request_cycle + 1 + FairDetectToPending;
+    broadcast_cycle = -1;
+    while (broadcast_cycle < 0 && int'(slot_number) - request_slot < FairGiveUpSlots) begin
+      @(negedge clk);
+      if (fabric.dut.control.ctrl.resync_update &&
+          resync_covers(int'(fabric.dut.control.ctrl.resync_scope),
+                        int'(fabric.dut.control.ctrl.resync_index), top)) begin
+        broadcast_cycle = int'(slot_number) * SlotCycles + int'(fabric.im_slot_cycle[0]);
+      end
+    end
+    wait_slots(FairAfterSlots);
+    in_wait = 0;
+    foreach (resyncs[e]) begin
+      if (resyncs[e].slot >= pending_cycle / SlotCycles &&
+          (broadcast_cycle < 0 || resyncs[e].slot <= broadcast_cycle / SlotCycles) &&
+          !resync_covers(resyncs[e].scope, resyncs[e].index, top)) begin
+        in_wait++;
+      end
+    end
+    if (broadcast_cycle < 0) begin
+      tb_fail($sformatf(
+              "port %0d request pending from cycle %0d (slot %0d) not broadcast within %0d slots, %0d other broadcasts meanwhile, bound %0d cycles",
+              top, pending_cycle, pending_cycle / SlotCycles, FairGiveUpSlots, in_wait,
+              FairBoundCycles));
+    end else begin
+      $display("tb: port %0d bad credit on the bus in cycle %0d, pending from cycle %0d (slot %0d), broadcast in cycle %0d (slot %0d), %0d other broadcasts in slots %0d to %0d",
+               top, request_cycle, pending_cycle, pending_cycle / SlotCycles, broadcast_cycle,
+               broadcast_cycle / SlotCycles, in_wait, pending_cycle / SlotCycles,
+               broadcast_cycle / SlotCycles);
+      $display("tb: port %0d waited %0d cycles and %0d slots, bound %0d cycles", top,
+               broadcast_cycle - pending_cycle,
+               broadcast_cycle / SlotCycles - pending_cycle / SlotCycles, FairBoundCycles);
+      if (broadcast_cycle - pending_cycle > FairBoundCycles) begin
+        tb_fail($sformatf("port %0d request pending from cycle %0d broadcast in cycle %0d, bound %0d cycles",
+                          top, pending_cycle, broadcast_cycle, FairBoundCycles));
+      end
+    end
+    disarm_slot = int'(slot_number);
+    fabric.dut.u_fault_bfm.disarm();
+
+    // every lower port asked again within the window of each of its broadcasts
+    rerequests = 0;
+    missed = 0;
+    foreach (resyncs[e]) begin
+      if (resyncs[e].scope != AKM_RESYNC_SCOPE_PORT || resyncs[e].index == top) continue;
+      if (resyncs[e].slot + FairWindowSlots > disarm_slot) continue;
+      served[resyncs[e].index] = 1;
+      if (credit_fault_on(resyncs[e].index, resyncs[e].slot + 1,
+                          resyncs[e].slot + FairWindowSlots - 1)) begin
+        rerequests++;
+      end else begin
+        missed++;
+        tb_fail($sformatf("port %0d broadcast in slot %0d with no bad reply in its window",
+                          resyncs[e].index, resyncs[e].slot));
+      end
+    end
+    $display("tb: %0d broadcasts of %0d lower ports each followed by a new request in its window",
+             rerequests, served.size());
+    expect_value("lower-port broadcasts without a new request", missed, 0);
+    foreach (resyncs[e]) begin
+      if (resyncs[e].scope != AKM_RESYNC_SCOPE_PORT) begin
+        tb_fail($sformatf("resync of scope %0d in slot %0d", resyncs[e].scope, resyncs[e].slot));
+      end
+    end
+
+    // pending requests end in clean replies, and no credit or cell is lost
+    wait_slots(FairGiveUpSlots);
+    finish(100000);
+    check_frozen();
+    short_pairs = 0;
+    for (int im = 0; im < K; im++) begin
+      for (int egress = 0; egress < P; egress++) begin
+        voq_counter(im, AKM_VOQ_CREDITS, (egress % N) * K + egress / N, value);
+        if (int'(value) != FairPairCredits) begin
+          short_pairs++;
+          tb_fail($sformatf("IM %0d holds %0d credits for port %0d after the drain", im, value,
+                            egress));
+        end
+      end
+    end
+    expect_value("pairs without their credits after the drain", short_pairs, 0);
+    collect_log();
+  endtask
+
   task automatic test_r3_og_frozen();
     int port;
     int open_taken;
@@ -2338,6 +2505,7 @@ module tb_faults
       "og_emptied":      test_og_emptied();
       "resync_race":     test_resync_race();
       "resync_parity":   test_resync_parity();
+      "resync_fair":     test_resync_fair();
       "r3_og_frozen":    test_r3_og_frozen();
       "r4_two_cms":      test_r4_two_cms();
       "r5_sideband":     test_r5_sideband();
