@@ -3032,7 +3032,8 @@ fault with its kind, target, slot and the tag of the cell it hits.
        cycle 0 of the data slot.
    * - ``corrupt_credits``
      - A credit message on ``credit_bus[p]`` with inverted parity, a reply
-       with inverted parity, or a reply of the next epoch with good parity.
+       with inverted parity, every message of either kind with inverted
+       parity, or a reply of the next epoch with good parity.
    * - ``corrupt_link_crc``
      - One payload bit of beat 2 of a cell on ``cm_link[r*K + j]``, so that
        only the CRC check of the OM sees it.
@@ -3106,6 +3107,19 @@ Tests
      - The bad credit and the bad reply are counted (class 5) and start
        resyncs, the wrong epoch ends in ``EvResyncTimeout`` and a restart,
        and the port receives cells after each.
+   * - ``resync_fair``
+     - ``N = M = K = 8``. One cell to each of ports 0 to 62, and every credit
+       message and reply of those ports with bad parity, so that each of them
+       asks for a new resynchronization within the window of every broadcast
+       that covers it. After 40 slots, one cell to port 63, whose credit
+       message gets bad parity.
+     - Port 63 is broadcast within the longest wait of a port request with
+       no wider request pending (Faults and recovery, Service order),
+       counted from the cycle in which the request becomes pending, four
+       cycles after the bad message is on the bus. Every broadcast of a lower
+       port is followed by a bad reply of that port within its window, every
+       broadcast has port scope, nothing is lost, the frozen check holds, and
+       every pair reads 8 credits after the drain.
    * - ``r3_og_frozen``
      - CRRD-OG, 80% load with 30% to port 1. Sixteen resyncs of port 1 or of
        all ports.
@@ -3253,6 +3267,17 @@ effect at ``S = t + 2``. No cell for a covered port is dispatched in data
 slots ``S+2`` to ``S+4``, and a cell in data slot ``S+1`` must come from a
 regular grant. The bound checkers assert that credits never exceed 8 and
 that no OM pair holds more than 8 cells.
+
+``resync_fair`` runs at 64 ports because the fault manager broadcasts at
+most one resynchronization per cycle, 56 in the 7 slots of a window. At
+``N = M = K = 4`` the 15 lower ports use at most 15 of them, and the test
+passed against lowest-index-first service, with port 15 broadcast one cycle
+after its request became pending. At 64 ports the 63 lower ports ask for
+more than 56. Against lowest-index-first service the request of port 63,
+pending from cycle 375, was not broadcast within 80 slots. Ports 0 to 55
+took a broadcast in every cycle of those slots and ports 56 to 62 none, and
+the row failed. Once the corruption stopped, every pair still read 8 credits
+after the drain.
 
 One output stalled under uniform traffic is the ``stall`` test of
 ``tb_fabric``.

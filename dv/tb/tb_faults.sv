@@ -1151,6 +1151,7 @@ module tb_faults
     int request_cycle;
     int pending_cycle;
     int broadcast_cycle;
+    int last_slot;
     int disarm_slot;
     int started;
     int rerequests;
@@ -1206,18 +1207,19 @@ module tb_faults
       end
     end
     wait_slots(FairAfterSlots);
+    last_slot = broadcast_cycle < 0 ? request_slot + FairGiveUpSlots - 1 :
+        broadcast_cycle / SlotCycles;
     in_wait = 0;
     foreach (resyncs[e]) begin
-      if (resyncs[e].slot >= pending_cycle / SlotCycles &&
-          (broadcast_cycle < 0 || resyncs[e].slot <= broadcast_cycle / SlotCycles) &&
+      if (resyncs[e].slot >= pending_cycle / SlotCycles && resyncs[e].slot <= last_slot &&
           !resync_covers(resyncs[e].scope, resyncs[e].index, top)) begin
         in_wait++;
       end
     end
     if (broadcast_cycle < 0) begin
       tb_fail($sformatf(
-              "port %0d request pending from cycle %0d (slot %0d) not broadcast within %0d slots, %0d other broadcasts meanwhile, bound %0d cycles",
-              top, pending_cycle, pending_cycle / SlotCycles, FairGiveUpSlots, in_wait,
+              "port %0d request pending from cycle %0d (slot %0d) not broadcast by slot %0d, %0d other broadcasts meanwhile, bound %0d cycles",
+              top, pending_cycle, pending_cycle / SlotCycles, last_slot, in_wait,
               FairBoundCycles));
     end else begin
       $display("tb: port %0d bad credit on the bus in cycle %0d, pending from cycle %0d (slot %0d), broadcast in cycle %0d (slot %0d), %0d other broadcasts in slots %0d to %0d",
