@@ -3277,7 +3277,10 @@ more than 56. Against lowest-index-first service the request of port 63,
 pending from cycle 375, was not broadcast within 80 slots. Ports 0 to 55
 took a broadcast in every cycle of those slots and ports 56 to 62 none, and
 the row failed. Once the corruption stopped, every pair still read 8 credits
-after the drain.
+after the drain. With round-robin service the row passed with seed 1: the
+request of port 63, pending from cycle 375, was broadcast in cycle 427,
+52 cycles later against the bound of 126, while the 63 lower ports took the
+other 63 broadcast cycles of slots 46 to 53.
 
 One output stalled under uniform traffic is the ``stall`` test of
 ``tb_fabric``.
