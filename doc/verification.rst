@@ -473,8 +473,8 @@ that it masks the same CM at the same boundary. It takes no admission,
 credit, resync, request, grant or dispatch from the fabric, so its result
 depends on the traffic, the seed and the mask slot alone. As a check of the
 feed, the test compares the model's dispatch on every link with that of the
-schedule checker up to the first mask broadcast, and prints the count of
-equal link slots.
+schedule checker up to the first mask broadcast, prints the count of equal
+link slots, and fails unless every compared link slot is equal.
 
 Top-level testbench
 -------------------
@@ -3379,8 +3379,9 @@ each slot. The test checks the window from ``S + 16`` to ``S + 79``, and
 prints the 64 slots before the slot of the write (or of the first held
 slot) and the three windows that follow, each with the figure of the
 ideal-mask model (see Transaction model, Ideal mask) in the same slots.
-When the fabric delivers less than the ideal-mask model by more than the
-tolerance, the test says so without failing.
+At 64 ports the test also fails when the fabric delivers less than the
+ideal-mask model by more than the tolerance, since that gap is a cost of the
+fault handling and not of the scheme.
 
 Warm-up. The unmasked fabric must be in steady state at the row's load
 before the mask. The model-only runs below show how long that takes, since

@@ -725,9 +725,10 @@ module tb_faults
                window_share(offered_in_slot, first_slot + w * SlotsMeasured),
                ideal.share(first_slot + w * SlotsMeasured, SlotsMeasured));
     end
-    if (figure < ideal_figure - SamplingTolerance) begin
-      $display("tb: %s: delivered %0.4f below the ideal-mask model by more than the tolerance",
-               label, figure);
+    // a gap to the ideal-mask model is a cost of the fault handling, not of the scheme
+    if (shipped_size() && figure < ideal_figure - SamplingTolerance) begin
+      tb_fail($sformatf("%s: delivered %0.4f below the ideal-mask model %0.4f by more than the tolerance",
+                        label, figure, ideal_figure));
     end
     if (!shipped_size()) begin
       $display("tb: %s: bound %0.4f, checked at %0d ports only", label, bound,
@@ -856,6 +857,9 @@ module tb_faults
     warm_up(full ? FullLoad : MaskTargetLoad, MaskWarmupSlots);
     $display("tb: ideal-mask model equal to the checked model in %0d of %0d link slots before the mask",
              ideal_agreed, ideal_compared);
+    if (ideal_compared == 0 || ideal_agreed != ideal_compared) begin
+      tb_fail("the ideal-mask model does not follow the checked model before the mask");
+    end
 
     if (mode != "auto") begin
       masks_before = mask_slots.size();
