@@ -188,10 +188,14 @@ Resync requests
 Requests from the lanes and from RESYNC_CTRL set bits in three pending sets:
 one bit per fabric port, one per OM and one for the whole fabric. A 3-bit
 counter per fabric port holds the port busy for 7 slots after a broadcast
-that covers it (Faults and recovery, Credit resynchronization). The counter is loaded in
-the cycle of the send and counts down at the end of cycle 6 of each slot,
-because a send is broadcast in the next cycle and so counts in that cycle's
-slot. A request is ready when its ports are free and no wider request that
+that covers it (Faults and recovery, Credit resynchronization). The counter
+counts down at the end of cycle 6 of each slot, because a send is broadcast
+in the next cycle and so counts in that cycle's slot. It is loaded at the
+end of the cycle of the send with 7, or with 6 for a send in cycle 6, whose
+edge is also a count-down edge. A port covered by a broadcast in slot ``b``
+is therefore free again from cycle 7 of slot ``b+6``, 48 to 55 cycles after
+the broadcast, and the next broadcast that covers it comes at most 56
+cycles after the cycle in which its request became pending. A request is ready when its ports are free and no wider request that
 covers it is pending. Two round-robin arbiters, one over the OMs and one
 over the fabric ports, each pick the first ready request at or after their
 pointer. Each cycle the whole fabric, else the OM pick, else the port pick

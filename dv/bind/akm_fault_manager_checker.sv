@@ -53,7 +53,9 @@ module akm_fault_manager_checker
     input logic                                resync_update,
     input resync_scope_e                       resync_scope,
     input logic          [FabricPortWidth-1:0] resync_index,
-    input logic          [      SlotWidth-1:0] slot_number
+    input logic          [      SlotWidth-1:0] slot_number,
+    input logic          [ SlotCycleWidth-1:0] slot_cycle,
+    input logic          [    FabricPorts-1:0] port_busy
 );
 
   default clocking @(posedge clk);
@@ -224,6 +226,30 @@ module akm_fault_manager_checker
     assert property (covered[port] && recent[port]
                      |-> SlotWidth'(slot_number - recent_slot[port]) >= SlotWidth'(ResyncSpacing));
   end
+
+  // A port is busy from the broadcast that covers it up to cycle 6 of the sixth slot after
+  // the slot of that broadcast. A send in cycle 6 is broadcast in cycle 7 and must not take
+  // a seventh slot, because that would stretch the fabric wait past its bound.
+  localparam int WindowSlots = ResyncSpacing - 1;
+
+  logic [FabricPorts-1:0] in_window;
+
+  always_comb begin
+    for (int port = 0; port < FabricPorts; port++) begin
+      in_window[port] = covered[port] || (recent[port]
+          && ((SlotWidth'(slot_number - recent_slot[port]) < SlotWidth'(WindowSlots))
+          || ((SlotWidth'(slot_number - recent_slot[port]) == SlotWidth'(WindowSlots))
+          && (slot_cycle != SlotCycleWidth'(LastSlotCycle)))));
+    end
+  end
+
+  for (genvar port = 0; port < FabricPorts; port++) begin : g_window
+    a_busy_window :
+    assert property (port_busy[port] == in_window[port]);
+  end
+
+  c_broadcast_last_cycle :
+  cover property (resync_update && slot_cycle == SlotCycleWidth'(LastSlotCycle));
 
   // a waiting request is broadcast, or another one is, once its window has run out
   a_resync_served :
@@ -408,7 +434,9 @@ bind akm_fault_manager akm_fault_manager_checker #(
     .resync_update  (resync_update),
     .resync_scope   (resync_scope),
     .resync_index   (resync_index),
-    .slot_number    (slot_number)
+    .slot_number    (slot_number),
+    .slot_cycle     (slot_cycle),
+    .port_busy      (port_busy)
 );
 
 // Masking and link error counts against the errors detected in the units, delayed by the
