@@ -160,11 +160,13 @@ store their claims at the end of that cycle.
      - the claims of slot ``s+2`` overwrite those of slot ``s``
 
 The earliest beat-0 cycle (``r = 0``, cycle 5 of slot ``s``) comes three
-cycles after the claims are stored. Receivers with ``r + 5 >= 8`` see their
-cell in cycles 0 to 4 of slot ``s+1``, while the claims of slot ``s+1`` are
-taken or already stored, so each receiver keeps the claims of two slots,
-indexed by bit 0 of the slot number. The last beat-0 cycle of slot ``s``
-(``r = 7``, cycle 4 of slot ``s+1``) is still ahead of the overwrite.
+cycles after the claims are stored. Receivers with ``r >= 5`` see their
+cell in cycles 2 to 4 of slot ``s+1``, after the claims of slot ``s+1`` are
+stored, so each receiver keeps the claims of two slots, indexed by bit 0 of
+the slot number. The last beat-0 cycle of slot ``s`` (``r = 7``, cycle 4 of
+slot ``s+1``) is still ahead of the overwrite. The lost pulses of that cell
+can run past the overwrite, so the receiver latches the lost claims and
+their ports in the beat-0 cycle and sends the pulses from that latch.
 
 The register delays the claims only. Cells, lost cells and unexpected cells
 are still detected in the beat-0 cycle, and every later step counts from that

@@ -293,9 +293,8 @@ The IM drives the notices of data slot ``s`` in cycle 0 of slot ``s``, and
 the OM registers them at its input before any logic, so they are valid on
 ``notices`` in cycle 1 of slot ``s`` (``NoticeReceiveCycle``). The receiver
 stores its claims at the end of that cycle. It keeps the claims of two slots,
-indexed by bit 0 of the slot number, because for ``r >= 3`` the beat-0 cycle
-of slot ``s`` falls in slot ``s+1``, in or after the cycle that takes the
-notices of slot ``s+1``.
+indexed by bit 0 of the slot number, because for ``r >= 5`` the beat-0 cycle
+of slot ``s`` comes after the claims of slot ``s+1`` are stored.
 
 Notices
 ~~~~~~~
@@ -360,8 +359,11 @@ keeps the mark for the life of the cell.
    * - CRC mismatch
      - beat 7
 
-``lost`` pulses start in cycle ``x+1``, one per cycle in ascending IM order,
-with ``port`` and ``source_module`` from the claim. ``arrived`` pulses in
+In cycle ``x`` the receiver latches the mask of lost claims and the port of
+each, and the ``lost`` pulses come from that latch, not from the stored
+claims, which the claims of slot ``s+2`` overwrite at the end of cycle
+``8s + 17``. They start in cycle ``x+1``, one per cycle in ascending IM
+order, with ``port`` and ``source_module`` of the lost claim. ``arrived`` pulses in
 cycle ``x+1`` for every written cell, with the queue and tag of beat 0.
 
 The credit of a cell dropped as unexpected (including one whose notice had
@@ -506,5 +508,7 @@ Where events meet
    * - Several resync broadcasts covering one port in one slot
      - One snapshot, and the epoch advances by their number.
    * - A lost claim and a new slot's claims in the same receiver
-     - Lost pulses of a slot end before the next beat-0 cycle, because there
-       are at most ``K <= 8`` claims per slot.
+     - Lost pulses of a slot end in the next beat-0 cycle at the latest,
+       because there are at most ``K <= 8`` claims per slot. In that cycle
+       only the last old claim is left in the latch, and it leaves as the
+       lost claims of the new slot are latched.

@@ -1,12 +1,12 @@
 module tb_link_receiver
   import akm_pkg::*;
 #(
-    parameter int LinkIndex = 1
+    parameter int LinkIndex = 1,
+    parameter int Modules   = 4,
+    parameter int Ports     = 4,
+    parameter int Links     = 4
 );
 
-  localparam int Modules = 4;
-  localparam int Ports = 4;
-  localparam int Links = 4;
   localparam int ModuleIndex = 2;
   localparam int Slots = 60;
   localparam int DoubleClaimBit = 8;
@@ -565,6 +565,71 @@ module tb_link_receiver
     end
   endtask
 
+  // Every IM claims this link in three slots in a row, with ports that differ between slots.
+  // The middle slot carries a cell, the others none, so their lost pulses run past the cycle
+  // in which the claims of two slots later are stored.
+  localparam int LatchSlots = 4;
+  localparam int LatchCycles = LatchSlots * SlotCycles;
+
+  task automatic lost_latch_scenario();
+    logic [Modules-1:0] good;
+    int ports[Modules];
+    int first_ports[Modules];
+    int start;
+    int source;
+    link_side_t latch_side[LatchCycles + 1];
+    logic [BeatWidth-1:0] latch_data[LatchCycles + 1];
+    logic [BeatWidth-1:0] beats[CellBeats];
+    logic [CrcWidth-1:0] crc;
+
+    while (slot_cycle != SlotCycles - 1) @(negedge clk);
+    @(negedge clk);
+    start = cycle_now;
+    good = '1;
+    source = $urandom_range(Modules - 1);
+    for (int t = 0; t <= LatchCycles; t++) begin
+      latch_side[t] = '0;
+      latch_data[t] = {8{32'($urandom)}};
+    end
+    for (int b = 0; b < CellBeats; b++) beats[b] = {8{32'($urandom)}};
+    crc = reference_crc(beats);
+    beats[CellBeats-1][8*(CrcByte%BeatBytes)+:CrcWidth] = crc;
+    for (int b = 0; b < CellBeats; b++) begin
+      latch_side[BeatZeroOffset+SlotCycles+b] = make_side(1'b1, b == 0, source, 1'b0);
+      latch_data[BeatZeroOffset+SlotCycles+b] = beats[b];
+    end
+
+    for (int slot = 0; slot < LatchSlots; slot++) begin
+      int x = start + BeatZeroOffset + slot * SlotCycles;
+      if (slot < LatchSlots - 1) begin
+        drive_notices(good, '0, ports);
+        for (int m = 0; m < Modules; m++) begin
+          if (slot == 0) first_ports[m] = ports[m];
+          // the third slot moves every port, so a pulse that reads it is caught
+          if (slot == 2) begin
+            ports[m] = (first_ports[m] + 1) % Ports;
+            notice_port[m][LinkIndex] = PortWidth'(ports[m]);
+          end
+        end
+        if (slot == 1) begin
+          cells_expected.push_back('{tag: source, queue: ports[source], bad: 1'b0, beats: 0});
+          arrived_expected.push_back('{source: source, port: ports[source]});
+          add_lost(x, good & ~(Modules'(1) << source), ports);
+        end else begin
+          add_lost(x, good, ports);
+        end
+      end
+      for (int t = 0; t < SlotCycles; t++) begin
+        int index = slot * SlotCycles + t + 1;
+        link_side = latch_side[index];
+        link_data = latch_data[index];
+        if (t == 1) notice_valid = '0;
+        if (index < LatchCycles) @(negedge clk);
+      end
+    end
+    scenario_count[5]++;
+  endtask
+
   // event queue of the receiver as specified: one pending event per kind, the lowest kind
   // leaves first, and a raise of a kind that waits and does not leave is lost
   always @(negedge clk) begin
@@ -662,6 +727,26 @@ module tb_link_receiver
       if ($urandom_range(9) == 0) storm_scenario();
       else fault_scenario();
     end
+    check_model();
+    $display("tb: %0d scenarios (unexpected %0d, written %0d, none %0d, aligned stray %0d, %s%0d, %s%0d)",
+             FaultScenarios, scenario_count[0], scenario_count[1], scenario_count[2],
+             scenario_count[3], "misaligned stray ", scenario_count[4], "storms ",
+             scenario_count[5]);
+    for (int kind = 0; kind < 6; kind++) begin
+      if (scenario_count[kind] == 0) fail($sformatf("scenario kind %0d never drawn", kind));
+    end
+    if (dropped_total == 0) fail("no event was dropped");
+  endtask
+
+  task automatic run_lost_latch();
+    fault_test = 1'b1;
+    for (int scenario = 0; scenario < 8; scenario++) lost_latch_scenario();
+    check_model();
+    if (lost_seen.size() != 8 * (3 * Modules - 1)) fail("lost pulses missing");
+  endtask
+
+  // lost, arrived and cell starts against the plan, once every scenario has drained
+  task automatic check_model();
     link_side = '0;
     repeat (4 * SlotCycles) @(negedge clk);
     compare_pairs("lost", lost_seen, lost_expected);
@@ -681,20 +766,12 @@ module tb_link_receiver
                        cells_expected[c].bad));
       end
     end
-    $display("tb: %0d scenarios (unexpected %0d, written %0d, none %0d, aligned stray %0d, %s%0d, %s%0d)",
-             FaultScenarios, scenario_count[0], scenario_count[1], scenario_count[2],
-             scenario_count[3], "misaligned stray ", scenario_count[4], "storms ",
-             scenario_count[5]);
     $display("tb: %0d raises, %0d events checked, %0d dropped, %0d cells, %0d lost pulses",
              raise_total, events_checked, dropped_total, cells_seen.size(), lost_seen.size());
     if (events_checked + dropped_total != raise_total) begin
       fail($sformatf("%0d events and %0d dropped for %0d raises", events_checked,
                      dropped_total, raise_total));
     end
-    for (int kind = 0; kind < 6; kind++) begin
-      if (scenario_count[kind] == 0) fail($sformatf("scenario kind %0d never drawn", kind));
-    end
-    if (dropped_total == 0) fail("no event was dropped");
   endtask
 
   string test_name;
@@ -719,6 +796,8 @@ module tb_link_receiver
     rst = 1'b0;
     if (test_name == "faults") begin
       run_faults();
+    end else if (test_name == "lost_latch") begin
+      run_lost_latch();
     end else if (test_name == "wrong_source") begin
       for (int slot = 0; slot < Slots / 2; slot++) wrong_source_slot();
       repeat (4 * SlotCycles) @(negedge clk);
@@ -728,11 +807,11 @@ module tb_link_receiver
       repeat (4 * SlotCycles) @(negedge clk);
     end
 
-    if (test_name != "faults" && seen.size() != expected.size()) begin
+    if (!fault_test && seen.size() != expected.size()) begin
       fail($sformatf("%0d double claim events, expected %0d", seen.size(), expected.size()));
     end
     foreach (expected[e]) begin
-      if (e >= seen.size() || test_name == "faults") break;
+      if (e >= seen.size() || fault_test) break;
       if (seen[e].slot != expected[e].slot || seen[e].detail !== expected[e].detail) begin
         fail($sformatf(
              "double claim event %0d: slot %0d detail %h, expected slot %0d detail %h",
@@ -744,7 +823,7 @@ module tb_link_receiver
              ));
       end
     end
-    if (test_name != "faults") begin
+    if (!fault_test) begin
       $display("tb: %0d slots, %0d double claims expected, %0d seen", Slots, expected.size(),
                seen.size());
     end
