@@ -369,7 +369,11 @@ cycle ``x+1`` for every written cell, with the queue and tag of beat 0.
 The credit of a cell dropped as unexpected (including one whose notice had
 bad parity) is not returned. Instead the receiver raises
 ``EvLinkUnexpected`` and, on ``events.resync_module`` in the next cycle, a
-request to resynchronize every port of the OM.
+request to resynchronize every port of the OM. The receiver also keeps, with
+the claims of each slot, the mask of IMs whose notice had bad parity. An
+unexpected cell in cycle ``x`` whose sideband has good parity and names
+such an IM is not charged to the CM of the link, because the fault lies on
+the notice path. A ``first`` outside cycle ``x`` is always charged.
 
 Events
 ~~~~~~
@@ -411,7 +415,7 @@ waits more than 4 cycles. A second raise of a kind while its event still
 waits, and does not leave in that cycle, is lost and counted.
 
 The charges of the link (the CRC and sideband faults, every lost claim and
-every unexpected cell) are reported on ``events`` in the cycle after the
+every unexpected cell apart from those of a bad notice) are reported on ``events`` in the cycle after the
 cycle in which they are raised, independent of the events, as the fault
 description sets out. A poisoned cell is not charged.
 

@@ -495,7 +495,10 @@ module akm_fault_path_checker
       assign cell_poisoned[j][r] =
           g_om[j].u_output_module.g_receiver[r].u_link_receiver.cell_poisoned;
       assign lost_new[j][r] = g_om[j].u_output_module.g_receiver[r].u_link_receiver.lost_new;
-      assign unexpected[j][r] = g_om[j].u_output_module.g_receiver[r].u_link_receiver.unexpected
+      // an aligned unexpected cell from an IM whose notice failed parity is not charged
+      assign unexpected[j][r] = (g_om[j].u_output_module.g_receiver[r].u_link_receiver.unexpected
+          && !(g_om[j].u_output_module.g_receiver[r].u_link_receiver.source_notice_bad
+          && !g_om[j].u_output_module.g_receiver[r].u_link_receiver.side_parity_bad))
           || g_om[j].u_output_module.g_receiver[r].u_link_receiver.misaligned;
     end
   end

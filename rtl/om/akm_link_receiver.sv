@@ -72,16 +72,19 @@ module akm_link_receiver
   // expectations of two slots, indexed by the notice's slot number
   module_mask_t claim_mask[Entries];
   module_port_t claim_port[Entries];
+  module_mask_t notice_bad[Entries];
 
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int entry = 0; entry < Entries; entry++) begin
         claim_mask[entry] <= '0;
         claim_port[entry] <= '0;
+        notice_bad[entry] <= '0;
       end
     end else if (notice_cycle) begin
       claim_mask[slot_number[0]] <= claim_now;
       claim_port[slot_number[0]] <= claim_port_now;
+      notice_bad[slot_number[0]] <= notice_parity_bad;
     end
   end
 
@@ -130,6 +133,9 @@ module akm_link_receiver
   logic                              accept;
   logic                              unexpected;
   logic                              misaligned;
+  module_mask_t                      expect_bad;
+  logic                              source_notice_bad;
+  logic                              unexpected_charged;
   module_mask_t                      lost_new;
 
   assign write_beat   = beat_index(slot_cycle, WriterPhase);
@@ -137,6 +143,7 @@ module akm_link_receiver
   assign expect_entry = slot_number[0] ^ LateCell;
   assign expect_mask  = claim_mask[expect_entry];
   assign expect_port  = claim_port[expect_entry];
+  assign expect_bad   = notice_bad[expect_entry];
 
   always_comb begin
     source_claimed = 1'b0;
@@ -161,6 +168,17 @@ module akm_link_receiver
   assign accept = expect_cycle && side_start && (expect_mask != '0);
   assign unexpected = expect_cycle && side_start && (expect_mask == '0);
   assign misaligned = !expect_cycle && side_start && !cell_active;
+
+  // a cell whose own notice failed parity shows a notice fault, not a fault of this cm
+  always_comb begin
+    source_notice_bad = 1'b0;
+    for (int source = 0; source < Modules; source++) begin
+      if (int'(link_side.source) == source) source_notice_bad = expect_bad[source];
+    end
+  end
+
+  assign unexpected_charged = (unexpected && !(source_notice_bad && !side_parity_bad))
+      || misaligned;
   assign lost_new     = expect_cycle
       ? (expect_mask & ~(accept ? module_mask_t'(1) << match_source : '0)) : '0;
 
@@ -305,7 +323,7 @@ module akm_link_receiver
     end else if (lost_new != '0) begin
       link_charge[LinkIndex].link_kind = LinkErrorLost;
       link_charge[LinkIndex].link      = ChargeWidth'(lost_count);
-    end else if (unexpected || misaligned) begin
+    end else if (unexpected_charged) begin
       link_charge[LinkIndex].link_kind = LinkErrorUnexpected;
       link_charge[LinkIndex].link      = ChargeWidth'(1);
     end
@@ -327,7 +345,7 @@ module akm_link_receiver
   always_comb begin
     kind_raise[KindCell]          = cell_bad_event;
     kind_event[KindCell].location = Location;
-    kind_event[KindCell].slot = slot_number;
+    kind_event[KindCell].slot     = slot_number;
     kind_event[KindCell].detail   = EventDetailWidth'({cell_port, cell_source});
     if (cell_sideband) kind_event[KindCell].code = EvLinkSideband;
     else if (cell_poisoned) kind_event[KindCell].code = EvLinkPoison;

@@ -300,6 +300,8 @@ module tb_link_receiver
   int dropped_total;
   int raise_total;
   int scenario_count[6];
+  int excused_count;
+  int charged_bad_notice_count;
 
   link_side_t plan_side[ScenarioCycles + 1];
   logic [BeatWidth-1:0] plan_data[ScenarioCycles + 1];
@@ -342,9 +344,10 @@ module tb_link_receiver
     charge_expected[at+1] = charge;
   endfunction
 
-  function automatic void add_unexpected(int at, int source, bit misaligned);
+  // an aligned unexpected cell from an IM whose notice failed parity is not charged
+  function automatic void add_unexpected(int at, int source, bit misaligned, bit excused = 1'b0);
     add_raise(at, KindUnexpected, EvLinkUnexpected, source | (int'(misaligned) << MisalignedBit));
-    add_charge(at, LinkErrorUnexpected, 1);
+    if (!excused) add_charge(at, LinkErrorUnexpected, 1);
     resync_expected[at+1] = 1'b1;
   endfunction
 
@@ -422,7 +425,9 @@ module tb_link_receiver
   endtask
 
   // one cell slot: notices, an aligned cell or none, and a stray first after it
-  task automatic fault_scenario();
+  // forced >= 0 plays an unexpected cell with bad notices and no stray: 0 from the IM with the
+  // bad notice, 1 from another IM, 2 from the IM with the bad notice and bad beat-0 parity
+  task automatic fault_scenario(int forced = -1);
     logic [Modules-1:0] good;
     logic [Modules-1:0] bad;
     logic [Modules-1:0] lost;
@@ -446,7 +451,7 @@ module tb_link_receiver
     clear_plan();
     good = random_mask(3);
     bad = ($urandom_range(4) == 0) ? random_mask(2) & ~good : '0;
-    drive_notices(good, bad, ports);
+    if (forced < 0) drive_notices(good, bad, ports);
 
     present = ($urandom_range(3) != 0);
     source = (good != '0 && $urandom_range(4) != 0) ? lowest_source(good) : $urandom_range(Modules - 1);
@@ -458,6 +463,20 @@ module tb_link_receiver
     poison_beat = ($urandom_range(5) == 0) ? $urandom_range(CellBeats - 1) : -1;
     if (side_fault == SideValidLow && poison_beat == fault_beat) poison_beat = -1;
     crc_bad = ($urandom_range(5) == 0);
+
+    if (forced >= 0) begin
+      good = '0;
+      present = 1'b1;
+      source = $urandom_range(Modules - 1);
+      bad = Modules'(1) << ((forced == 1) ? (source + 1) % Modules : source);
+      if ($urandom_range(1)) bad |= Modules'(1) << $urandom_range(Modules - 1);
+      if (forced == 1) bad[source] = 1'b0;
+      drive_notices(good, bad, ports);
+      side_fault = (forced == 2) ? SideParity : SideClean;
+      fault_beat = 0;
+      poison_beat = -1;
+      crc_bad = 1'b0;
+    end
 
     if (present) begin
       for (int b = 0; b < CellBeats; b++) beats[b] = {8{32'($urandom)}};
@@ -482,8 +501,12 @@ module tb_link_receiver
 
     if (present && good == '0) begin
       // no claim: dropped, and a first inside it is a misaligned start
+      bit excused;
       scenario_count[0]++;
-      add_unexpected(x, source, 1'b0);
+      excused = bad[source] && !(side_fault == SideParity && fault_beat == 0);
+      if (excused) excused_count++;
+      else if (bad != '0) charged_bad_notice_count++;
+      add_unexpected(x, source, 1'b0, excused);
       if (side_fault == SideFirstHigh) add_unexpected(x + fault_beat, source, 1'b1);
     end else if (present) begin
       int matched = good[source] ? source : lowest_source(good);
@@ -516,7 +539,7 @@ module tb_link_receiver
     end
 
     // a stray first: aligned in the next slot, which has no claims, or misaligned
-    if ($urandom_range(2) == 0) begin
+    if (forced < 0 && $urandom_range(2) == 0) begin
       int offset = $urandom_range(8, 14);
       int stray = $urandom_range(Modules - 1);
       scenario_count[offset == 8 ? 3 : 4]++;
@@ -738,6 +761,15 @@ module tb_link_receiver
     if (dropped_total == 0) fail("no event was dropped");
   endtask
 
+  task automatic run_bad_notice();
+    fault_test = 1'b1;
+    for (int scenario = 0; scenario < 24; scenario++) fault_scenario(scenario % 3);
+    check_model();
+    $display("tb: %0d unexpected cells after a bad notice of their IM not charged, %0d charged",
+             excused_count, charged_bad_notice_count);
+    if (excused_count != 8 || charged_bad_notice_count != 16) fail("scenario counts differ");
+  endtask
+
   task automatic run_lost_latch();
     fault_test = 1'b1;
     for (int scenario = 0; scenario < 8; scenario++) lost_latch_scenario();
@@ -783,6 +815,8 @@ module tb_link_receiver
     dropped_total = 0;
     raise_total = 0;
     foreach (scenario_count[kind]) scenario_count[kind] = 0;
+    excused_count = 0;
+    charged_bad_notice_count = 0;
     lost_pulses = 0;
     expected_lost = 0;
     notice_valid = '0;
@@ -796,6 +830,8 @@ module tb_link_receiver
     rst = 1'b0;
     if (test_name == "faults") begin
       run_faults();
+    end else if (test_name == "bad_notice") begin
+      run_bad_notice();
     end else if (test_name == "lost_latch") begin
       run_lost_latch();
     end else if (test_name == "wrong_source") begin
