@@ -401,14 +401,17 @@ Events
      - Bits 2:0 the sideband source, bit 8 set when ``first`` came outside
        cycle ``x``.
    * - ``EvNoticeParity``
-     - Cycle 1, receiver ``r = 0`` only, when a notice has bad parity.
-     - Bits 7:0 the mask of IMs with bad notice parity, bit 8 clear.
-   * - ``EvNoticeParity``
      - Cycle 1, when two or more IMs claim this link.
      - Bits 7:0 the mask of claiming IMs, bit 8 set.
+   * - ``EvNoticeParity``
+     - Cycle 1, receiver ``r = 0`` only, when a notice has bad parity.
+     - Bits 7:0 the mask of IMs with bad notice parity, bit 8 clear.
 
-Location is ``Location`` for all of them. Each kind has one pending
-register, and one event leaves per cycle in the order of the table above, at
+Location is ``Location`` for all of them. The receiver has five kinds, each
+with one pending register: the cell faults (the first three rows, at most
+one per cell), ``EvLinkLost``, ``EvLinkUnexpected``, the double claim and
+the notice parity error. A bad notice and a double claim in one cycle
+are therefore both sent. One event leaves per cycle in the order of the table above, at
 the earliest two cycles after the cycle it was raised in.
 Each kind can be raised at most once per slot in normal operation, so none
 waits more than 4 cycles. A second raise of a kind while its event still
