@@ -125,12 +125,14 @@ latency, separate from the events, so the count never misses one.
      - OM ``j``
      - the cycle in which the receiver's link register holds the cell's
        ``first`` beat (``x`` when aligned)
-     - 1
+     - 1, or 0 for an aligned cell whose sideband has good parity and
+       names an IM whose notice to OM ``j`` had bad parity in that slot
 
 Here ``x = 8s + r + 5`` is the cycle in which the receiver of LC(r,j) holds
 beat 0 of the cells of data slot ``s``. Nothing else charges a CM. In
 particular, a bad request, a bad accept, an accept that differs from an open
-grant, a poisoned cell, a bad notice and a double claim do not count. A
+grant, a poisoned cell, a bad notice, the cells that a bad notice leaves
+without a claim and a double claim do not count. A
 corrupted regular grant therefore charges its CM twice: once as a grant error
 in the IM and once as a regular grant without an accept in the CM.
 
