@@ -254,7 +254,9 @@ location) and ``EvLinkUnexpected`` (of every port of the receiving OM). A
 port index outside the fabric or an OM index of ``K`` or above starts
 nothing. The fault manager keeps pending requests per port, per OM and for
 the whole fabric and broadcasts one per cycle, the whole fabric first, then
-the OMs and then the ports, each lowest index first. A broadcast removes
+the OMs and then the ports. The OMs and the ports are each served round
+robin, from the first eligible request at or after a pointer that then
+moves past the request sent (Faults and recovery, Service order). A broadcast removes
 every pending request that it covers, and a request that arrives in the
 cycle of its broadcast stays pending for one more. The broadcast carries
 the scope and index of RESYNC_CTRL.
