@@ -274,7 +274,10 @@ If a VOQ is still frozen ``RESYNC_TIMEOUT`` slots after ``S``, its IM reports
 ``EvResyncTimeout`` and the fault manager restarts the resynchronization of
 that port with the next epoch. ``RESYNC_TIMEOUT`` is never less than 8 slots,
 which covers the snapshot and the replies of every IM, so a restart always
-comes after the port's window.
+comes after the port's window. The count starts again in the cycle in which
+an IM sees a broadcast that covers the port, so a restart that the fault
+manager has already sent for another cause (a reply with bad parity, for
+example) does not also time out before its own freeze.
 
 The Murphi model of the credit protocol (see the model checking document)
 settled the snapshot's wait, the discarding of unsent credits and the

@@ -377,7 +377,10 @@ cycle 0 of a slot, a frozen VOQ whose count is at least ``T``, where ``T`` is
 ``control.ctrl.resync_timeout`` or 8, whichever is larger, reports
 ``EvResyncTimeout`` and clears its count. The first report comes in cycle 0 of
 slot ``S+T``, and another follows every ``T`` slots until the fault manager
-restarts the resync, which clears the count.
+restarts the resync. A resync change that covers the port also clears the
+count at the end of the cycle in which it is seen, and no report is made in
+that cycle, so a restart that is already on its way is not followed by
+another one before its freeze lands.
 
 Starvation watchdog
 -------------------

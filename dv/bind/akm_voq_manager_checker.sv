@@ -28,6 +28,7 @@ module akm_voq_manager_checker
     input logic [Queues-1:0] voq_frozen,
     input logic [Queues-1:0] reply_apply,
     input logic [Queues-1:0] timeout_expired,
+    input logic [Queues-1:0] freeze_next,
 
     input logic [ Links-1:0]               match_valid,
     input logic [ Links-1:0][VoqWidth-1:0] match_voq,
@@ -138,6 +139,9 @@ module akm_voq_manager_checker
     assert property (voq_frozen[v] && $past(voq_frozen[v]) |-> arrival_count[v] == '0);
     a_timeout_when_frozen :
     assert property (timeout_expired[v] |-> voq_frozen[v] && slot_cycle == SlotCycleWidth'(0));
+    // a change seen in the last slot restarted the count, and its freeze is still to come
+    a_no_timeout_behind_change :
+    assert property (timeout_expired[v] |-> !freeze_next[v]);
 
     c_freeze :
     cover property ($rose(voq_frozen[v]));
@@ -276,6 +280,7 @@ bind akm_voq_manager akm_voq_manager_checker #(
     .voq_frozen      (voq_frozen),
     .reply_apply     (reply_apply),
     .timeout_expired (timeout_expired),
+    .freeze_next     (freeze_next),
     .match_valid     (match.match_valid),
     .match_voq       (match.match_voq),
     .voq_matched     (match.voq_matched),

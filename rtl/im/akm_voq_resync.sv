@@ -88,7 +88,8 @@ module akm_voq_resync
           (credit_message[v].epoch == epoch[v]);
       credit_take[v] = message_good[v] & !credit_message[v].reply & !voq_frozen[v];
       reply_take[v] = message_good[v] & credit_message[v].reply & voq_frozen[v] & !freeze_now[v];
-      timeout_expired[v] = slot_first & voq_frozen[v] & (frozen_slots[v] >= timeout_limit);
+      timeout_expired[v] = slot_first & voq_frozen[v] & (frozen_slots[v] >= timeout_limit) &
+          !cover_update[v];
     end
   end
 
@@ -113,7 +114,9 @@ module akm_voq_resync
           voq_frozen[v] <= 1'b0;
         end
 
-        if (freeze_now[v] || timeout_expired[v]) begin
+        // A change that covers the port restarts the count as soon as it is seen, because its
+        // freeze lands two slots later and a timeout in between would only start a third resync.
+        if (freeze_now[v] || timeout_expired[v] || cover_update[v]) begin
           frozen_slots[v] <= '0;
         end else if (slot_last && voq_frozen[v] && frozen_slots[v] != '1) begin
           frozen_slots[v] <= frozen_slots[v] + ResyncTimeoutWidth'(1);
