@@ -301,6 +301,7 @@ module tb_link_receiver
   int raise_total;
   int scenario_count[6];
   int excused_count;
+  int both_notice_events;
   int charged_bad_notice_count;
 
   link_side_t plan_side[ScenarioCycles + 1];
@@ -393,6 +394,7 @@ module tb_link_receiver
     if ($countones(good) >= 2) begin
       add_raise(cycle_now + NoticeReceiveCycle, KindDoubleClaim, EvNoticeParity,
                 int'(good) | (1 << MisalignedBit));
+      if (LinkIndex == 0 && bad != '0) both_notice_events++;
     end
   endtask
 
@@ -751,6 +753,8 @@ module tb_link_receiver
       else fault_scenario();
     end
     check_model();
+    $display("tb: %0d slots with a bad notice and a double claim in the same cycle",
+             both_notice_events);
     $display("tb: %0d scenarios (unexpected %0d, written %0d, none %0d, aligned stray %0d, %s%0d, %s%0d)",
              FaultScenarios, scenario_count[0], scenario_count[1], scenario_count[2],
              scenario_count[3], "misaligned stray ", scenario_count[4], "storms ",
@@ -816,6 +820,7 @@ module tb_link_receiver
     raise_total = 0;
     foreach (scenario_count[kind]) scenario_count[kind] = 0;
     excused_count = 0;
+    both_notice_events = 0;
     charged_bad_notice_count = 0;
     lost_pulses = 0;
     expected_lost = 0;
