@@ -5,10 +5,13 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and recomputed its budgets. A
 second reading of the plan later added the cases C1 to C4, and the review of
 the change to two pointer sets and 2,048-cell input buffers added R15 to R18,
-with R13 and R14 revised. Each row gives the
-failing case, its severity, the fix and the test or run that covers it. The
-status column says whether that test exists in the regression and passes, as
-of the last ``make test``.
+with R13 and R14 revised. The register stage of the dispatch notices at the
+OM input, the round-robin service of resync requests and the paragraph on
+what a CM mask leaves were reviewed the same way, which added R19 to R25.
+Each row gives the failing case, its severity, the fix and the test or run
+that covers it. The status column says whether that test exists in the
+regression and passes, as of the last ``make test``, and for R19 to R25 as
+of the last run of the rows named in the row, one at a time.
 
 .. list-table::
    :header-rows: 1
@@ -225,3 +228,89 @@ of the last ``make test``.
        set that moved.
      - ``ex_crrd_example``, ``ex_cmsd_example``, ``ex_crrd_og_example``.
      - exists, passes
+   * - R19
+     - A faulty CM grants LC(7,j) to 7 or 8 IMs. Receiver 7 sends its lost
+       pulses up to cycle ``8s + 20``, after the claims of slot ``s+2``
+       replace those of slot ``s`` at the end of cycle ``8s + 17``, so a
+       pulse that read the stored claims would return a credit to the wrong
+       pair. The plan also had the pulses end one cycle too early at 8 IMs.
+     - minor
+     - None in the RTL, which already latches the lost mask and the ports of
+       the lost claims in the beat-0 cycle and sends the pulses from that
+       latch. The documents now say so, and the pulses end in the next
+       beat-0 cycle at the latest.
+     - ``link_receiver_lost_latch`` (link 7 at 8 IMs, every IM claiming in
+       three slots running, the third with every port moved). A copy whose
+       pulses read the stored claims fails it.
+     - exists, passes
+   * - R20
+     - IM ``i`` sends 8 cells to OM ``j`` while its notice fails parity.
+       Every receiver drops its cell as unexpected and charges its CM, so 8
+       healthy CMs are charged for one notice fault, and a stuck notice bit
+       would mask one of them.
+     - minor
+     - The receiver keeps the bad-parity mask of the notices with the claims
+       of each slot, and an aligned unexpected cell whose sideband has good
+       parity and names an IM of that mask is not charged. The event and the
+       OM resync stay, and a misaligned start is still charged.
+     - ``link_receiver_bad_notice`` (unit, link 0, charges checked every
+       cycle for cells from the IM with the bad notice, from another IM and
+       with bad beat-0 parity). The previous RTL fails it with 8 charges.
+     - exists, passes
+   * - R21
+     - In cycle 1 IM 2's notice fails parity while IMs 0 and 1 both claim
+       link 0, so receiver 0 raises ``EvNoticeParity`` twice in one cycle.
+     - note
+     - None in the RTL, where the double claim has a pending register of its
+       own, so both events leave. The Ports document now lists the five
+       kinds, with the two notice events in the order in which they leave.
+     - ``link_receiver_faults_link0``, whose model predicts every event of
+       receiver 0, including slots with a bad notice and a double claim.
+     - exists, passes
+   * - R22
+     - The text said that the second claim entry is needed from ``r = 3``,
+       but receivers 3 and 4 take beat 0 no later than the cycle that stores
+       the claims of the next slot.
+     - note
+     - Text changed to ``r >= 5``, after the claims of slot ``s+1`` are
+       stored. The RTL keeps two entries for every receiver.
+     - The claim assertions of the link receiver checker in every
+       ``link_receiver_*`` row, ``link_receiver_faults_late`` at ``r = 3``.
+     - exists, passes
+   * - R23
+     - The Registers document still served resync requests lowest index
+       first. With port requests 3 and 5 pending and the pointer at 4 it
+       names 3, and the RTL broadcasts 5.
+     - minor
+     - The sentence now gives the round-robin rule.
+     - None, the change is to the document only.
+     - fixed
+   * - R24
+     - The load value of the resync busy counter was not stated. A send in
+       cycle 6 that loaded 7 over that edge's count-down would hold the port
+       a seventh slot, and a fabric request pending from cycle ``8t + 7``
+       would wait 57 cycles against the bound of 56.
+     - minor
+     - None in the RTL, which loads 6 for a send in cycle 6. The Control
+       document now gives the value, and the fault manager checker asserts
+       the busy window of every port against the broadcasts.
+     - ``fault_resync_race``, ``fault_resync_parity``,
+       ``fault_resync_burst``. A copy that loads 7 in cycle 6 fails
+       ``fault_resync_race`` on the busy window assertion and passes the
+       other two.
+     - exists, passes
+   * - R25
+     - A resync restarted for a reply with bad parity is broadcast in slot
+       ``t+9`` and applied at the end of ``t+10``. The port's timeout count
+       still reaches 8 in cycle 0 of ``t+10`` and starts a third resync.
+     - note
+     - A change that covers the port clears its timeout count in the cycle
+       in which the IM sees it, and no timeout is reported in that cycle.
+       The VOQ manager checker asserts that no timeout follows a change seen
+       in the slot before. The fault manager still takes a timeout request
+       for a busy port.
+     - ``fault_resync_parity``, ``fault_resync_race`` and
+       ``fault_resync_burst`` run with the change and its assertion. The
+       previous RTL passes ``fault_resync_parity`` with the assertion too,
+       so no test reaches the case yet.
+     - no test for the case, the rows named pass
