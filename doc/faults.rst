@@ -125,12 +125,14 @@ latency, separate from the events, so the count never misses one.
      - OM ``j``
      - the cycle in which the receiver's link register holds the cell's
        ``first`` beat (``x`` when aligned)
-     - 1
+     - 1, or 0 for an aligned cell whose sideband has good parity and
+       names an IM whose notice to OM ``j`` had bad parity in that slot
 
 Here ``x = 8s + r + 5`` is the cycle in which the receiver of LC(r,j) holds
 beat 0 of the cells of data slot ``s``. Nothing else charges a CM. In
 particular, a bad request, a bad accept, an accept that differs from an open
-grant, a poisoned cell, a bad notice and a double claim do not count. A
+grant, a poisoned cell, a bad notice, the cells that a bad notice leaves
+without a claim and a double claim do not count. A
 corrupted regular grant therefore charges its CM twice: once as a grant error
 in the IM and once as a regular grant without an accept in the CM.
 
@@ -309,7 +311,10 @@ If a VOQ is still frozen ``RESYNC_TIMEOUT`` slots after ``S``, its IM reports
 ``EvResyncTimeout`` and the fault manager restarts the resynchronization of
 that port with the next epoch. ``RESYNC_TIMEOUT`` is never less than 8 slots,
 which covers the snapshot and the replies of every IM, so a restart always
-comes after the port's window.
+comes after the port's window. The count starts again in the cycle in which
+an IM sees a broadcast that covers the port, so a restart that the fault
+manager has already sent for another cause (a reply with bad parity, for
+example) does not also time out before its own freeze.
 
 The Murphi model of the credit protocol (see the model checking document)
 settled the snapshot's wait, the discarding of unsent credits and the

@@ -293,9 +293,8 @@ The IM drives the notices of data slot ``s`` in cycle 0 of slot ``s``, and
 the OM registers them at its input before any logic, so they are valid on
 ``notices`` in cycle 1 of slot ``s`` (``NoticeReceiveCycle``). The receiver
 stores its claims at the end of that cycle. It keeps the claims of two slots,
-indexed by bit 0 of the slot number, because for ``r >= 3`` the beat-0 cycle
-of slot ``s`` falls in slot ``s+1``, in or after the cycle that takes the
-notices of slot ``s+1``.
+indexed by bit 0 of the slot number, because for ``r >= 5`` the beat-0 cycle
+of slot ``s`` comes after the claims of slot ``s+1`` are stored.
 
 Notices
 ~~~~~~~
@@ -360,14 +359,21 @@ keeps the mark for the life of the cell.
    * - CRC mismatch
      - beat 7
 
-``lost`` pulses start in cycle ``x+1``, one per cycle in ascending IM order,
-with ``port`` and ``source_module`` from the claim. ``arrived`` pulses in
+In cycle ``x`` the receiver latches the mask of lost claims and the port of
+each, and the ``lost`` pulses come from that latch, not from the stored
+claims, which the claims of slot ``s+2`` overwrite at the end of cycle
+``8s + 17``. They start in cycle ``x+1``, one per cycle in ascending IM
+order, with ``port`` and ``source_module`` of the lost claim. ``arrived`` pulses in
 cycle ``x+1`` for every written cell, with the queue and tag of beat 0.
 
 The credit of a cell dropped as unexpected (including one whose notice had
 bad parity) is not returned. Instead the receiver raises
 ``EvLinkUnexpected`` and, on ``events.resync_module`` in the next cycle, a
-request to resynchronize every port of the OM.
+request to resynchronize every port of the OM. The receiver also keeps, with
+the claims of each slot, the mask of IMs whose notice had bad parity. An
+unexpected cell in cycle ``x`` whose sideband has good parity and names
+such an IM is not charged to the CM of the link, because the fault lies on
+the notice path. A ``first`` outside cycle ``x`` is always charged.
 
 Events
 ~~~~~~
@@ -395,21 +401,24 @@ Events
      - Bits 2:0 the sideband source, bit 8 set when ``first`` came outside
        cycle ``x``.
    * - ``EvNoticeParity``
-     - Cycle 1, receiver ``r = 0`` only, when a notice has bad parity.
-     - Bits 7:0 the mask of IMs with bad notice parity, bit 8 clear.
-   * - ``EvNoticeParity``
      - Cycle 1, when two or more IMs claim this link.
      - Bits 7:0 the mask of claiming IMs, bit 8 set.
+   * - ``EvNoticeParity``
+     - Cycle 1, receiver ``r = 0`` only, when a notice has bad parity.
+     - Bits 7:0 the mask of IMs with bad notice parity, bit 8 clear.
 
-Location is ``Location`` for all of them. Each kind has one pending
-register, and one event leaves per cycle in the order of the table above, at
+Location is ``Location`` for all of them. The receiver has five kinds, each
+with one pending register: the cell faults (the first three rows, at most
+one per cell), ``EvLinkLost``, ``EvLinkUnexpected``, the double claim and
+the notice parity error. A bad notice and a double claim in one cycle
+are therefore both sent. One event leaves per cycle in the order of the table above, at
 the earliest two cycles after the cycle it was raised in.
 Each kind can be raised at most once per slot in normal operation, so none
 waits more than 4 cycles. A second raise of a kind while its event still
 waits, and does not leave in that cycle, is lost and counted.
 
 The charges of the link (the CRC and sideband faults, every lost claim and
-every unexpected cell) are reported on ``events`` in the cycle after the
+every unexpected cell apart from those of a bad notice) are reported on ``events`` in the cycle after the
 cycle in which they are raised, independent of the events, as the fault
 description sets out. A poisoned cell is not charged.
 
@@ -506,5 +515,7 @@ Where events meet
    * - Several resync broadcasts covering one port in one slot
      - One snapshot, and the epoch advances by their number.
    * - A lost claim and a new slot's claims in the same receiver
-     - Lost pulses of a slot end before the next beat-0 cycle, because there
-       are at most ``K <= 8`` claims per slot.
+     - Lost pulses of a slot end in the next beat-0 cycle at the latest,
+       because there are at most ``K <= 8`` claims per slot. In that cycle
+       only the last old claim is left in the latch, and it leaves as the
+       lost claims of the new slot are latched.
