@@ -3650,9 +3650,10 @@ the table back up to 30 rows, takes from each kind what that kind lacks of
 its half, and numbers its rows on from the highest. It never draws a line
 that the table already holds.
 
-Both removed rows (M04 and M12) were control rows, so the second draw took
-two lines from control logic (M31 and M32). The table holds 15 control rows
-and 15 others, on eight units. No row falls on the credit return or the
+The three removed rows (M04, M08 and M12) were control rows, so the
+second draw took two lines from control logic (M31 and M32) and the third
+one more (M33). The table holds 15 control rows and 15 others, on eight
+units. No row falls on the credit return or the
 crossbar.
 
 ``make mutants`` runs ``dv/mutants/run_mutants.py``. It runs every test
@@ -3707,6 +3708,12 @@ Removed rows
        fault manager's registers. That condition was rewritten with the new
        register kinds of the masking counters and split over two lines, so
        no line holds the drawn text.
+   * - M08
+     - ingress port
+     - Line gone. The drawn line set the ingress port's ``writing`` flag in
+       an ``if`` of its own. The flag's next state is now written in one
+       assignment, so that its update leaves no unknown value in the
+       equivalence reference, and no line holds the drawn text.
    * - M12
      - crossbar
      - Does not build. The fault turns the ``<=`` of a non-blocking
@@ -3764,12 +3771,6 @@ Run below. A test marked new was written for its row.
      - control
      - ``if (`` to ``if (!``
      - ``fault_r5_sideband``
-     - killed
-   * - M08
-     - ingress port
-     - control
-     - ``if (`` to ``if (!``
-     - ``admission_quiet_reset``
      - killed
    * - M09
      - event merge
@@ -3908,6 +3909,12 @@ Run below. A test marked new was written for its row.
      - control
      - ``==`` to ``!=``
      - ``matcher_cmsd_example``
+     - killed
+   * - M33
+     - dispatch matcher
+     - control
+     - ``if (`` to ``if (!``
+     - ``matcher_crrd_example``
      - killed
 
 Three rows are not killed by a test:
