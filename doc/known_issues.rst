@@ -18,19 +18,23 @@ Missed targets
      - measured by
      - reason
    * - With a CM masked under 80% load, throughput settles to 7/8 of
-       capacity within 16 slots.
-     - 78.39% (CRRD-OG, software mask), 75.85% (CMSD), 69.97% (CRRD), over
-       slots ``S+16`` to ``S+79`` at 64 ports, against 80.49% offered
-     - ``make test``, rows ``fault_mask_target_software_*`` and
-       ``fault_mask_target_auto_*``
-     - The offered 80% is below 7/8 of slot capacity, so the delivered
-       throughput cannot reach 7/8 at this load, and the specification
-       gives no window (the verification document states the one used).
-       No build carries even the offered load within 16 slots: CRRD needs
-       deep queues before its pointers desynchronize again, and reaches
-       about 75.8% by slots ``S+208`` to ``S+271``. The other half of the
-       target, cells lost at most those in flight and each logged, passes
-       in every row.
+       capacity within 16 slots, read as in the faults description
+       (Throughput after a mask).
+     - Over slots ``S+16`` to ``S+79`` at 80% load: CRRD 76.07% (software
+       mask) and 75.85% (automatic mask), CMSD 75.10% and 74.73%, CRRD-OG
+       78.08% and 78.15%, against bounds of 79.00% and 79.05%. The
+       ideal-mask model of the same rows gives 76.54% and 76.51%, 74.15% and
+       73.88%, 77.78% and 78.17%. The full-load half is met in every build
+       and mask.
+     - ``make test``, rows ``fault_mask_target_80_*`` (fabric and ideal-mask
+       model) and ``model_mask_80_*`` (the model alone over 20 seeds)
+     - The schemes' own transient. The ideal-mask model, which loses no
+       cell and freezes nothing, misses the bound in every row and in 20 of
+       20 seeds of each scheme. With one CM masked, 80% offered is 91% of
+       the capacity kept, and the matchings need more than 16 slots (CRRD
+       also deeper queues) to carry it again. The fabric is within one point
+       of the ideal-mask model in every row, which the rows check. The
+       loss-and-log half of the target passes in every row.
    * - 400 MHz at the slow corner for the full 64-port build
      - CRRD -6.3 ps, CMSD -6.4 ps, CRRD-OG -6.3 ps by the synthesis layout
        estimate (-1,587 ps, -1,374 ps and -1,350 ps without buffering of
@@ -72,10 +76,12 @@ Failing tests
 
    * - row
      - what fails
-   * - ``fault_mask_target_software_crrd``, ``_cmsd``, ``_crrd_og``,
-       ``fault_mask_target_auto_crrd``, ``_cmsd``, ``_crrd_og``
-     - The 7/8 throughput check of the mask target above. Every other check
-       of the runs passes.
+   * - ``fault_mask_target_80_software_crrd``, ``_cmsd``, ``_crrd_og``,
+       ``fault_mask_target_80_auto_crrd``, ``_cmsd``, ``_crrd_og``
+     - The 80% bound of the mask target above. Every other check of the
+       runs passes, the comparison with the ideal-mask model included.
+   * - ``model_mask_80_crrd``, ``_cmsd``, ``_crrd_og``
+     - The ideal-mask model alone misses the 80% bound of the mask target.
 
 Not built or not run
 --------------------
@@ -129,9 +135,6 @@ Not built or not run
   links (at three the CRRD proof was undecided after 15 minutes). The
   checks of progress through a modelled phase 2 are bounded to 288 cycles
   (36 slots) and show no bound (see Weaknesses).
-* In both ``tb_admission`` rows the credit pair checker counts 27 more
-  checked cycles in Verilator than in the simulator. No check depends on
-  the count, and the cause was not found.
 * The simulator warns that the ``rx`` modport port of the VOQ order checker
   is bound to the ``tx`` interface array of the IM.
 * ``make model`` checks the credit protocol without the snapshot cycle inside
@@ -161,12 +164,22 @@ Not built or not run
 Weaknesses
 ----------
 
-* The fault manager serves pending resynchronization requests of single
-  ports lowest index first. A port whose request waits while more than
-  about 56 lower ports keep requesting could in principle wait without
-  bound. This follows from reading the design and was not seen in a test.
-  The fault manager checker asserts only that some broadcast follows a
-  pending request within one spacing window.
+* The longest waits of resynchronization requests (faults description,
+  Service order) are derived by reasoning and asserted by the fault manager
+  checker. No formal task contains the fault manager, and no test makes an
+  OM or fabric request overtake a waiting port request, which is the case of
+  the longer bounds (15 and 31 slots at 64 ports). The wait assertions alone
+  would not catch a busy window one cycle too long, which only the
+  busy-window assertion of the same checker does.
+* A resynchronization timeout can follow a delayed restart of the same
+  port. The IM now clears the timeout count when it sees a change that
+  covers the port, but no test reaches that race.
+* A cell with a wrong source in its sideband, from an IM whose notice had
+  bad parity in that slot, is still charged to its CM as a sideband fault.
+* One point of tolerance does not cover the sampling spread of a single
+  64-slot window at 80% load. Unmasked, delivery falls more than a point
+  below the offered load in 8 of 20 seeds for CRRD, 2 for CMSD and none for
+  CRRD-OG, so a one-seed verdict at 80% can turn on sampling alone.
 * The error log and its merge path hold the events of one failed CM until
   its mask takes effect. A larger burst loses events before the log (at 64
   ports, a burst of bad-CRC discards on every ingress port lost 321 of 384
