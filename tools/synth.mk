@@ -20,16 +20,16 @@ SCHEME_crrd    := 0
 SCHEME_cmsd    := 1
 SCHEME_crrd_og := 2
 
-# The central modules are flattened into the top. Kept, they were built with
-# budgeted ports that left the wires from the input modules a few picoseconds
-# short of the buffer that layout puts there, and building every module in
-# place needed far more memory than a run may take.
-SYNTH_KEEP     := keep=akm_input_module keep=akm_output_module
+# Flattening the central modules into the top closed the wires from the input
+# modules but left the input modules' event outputs 20 ps short of the times
+# that the top then gave them, and building every module in place needed far
+# more memory than a run may take.
+SYNTH_KEEP     ?= keep=akm_input_module keep=akm_central_module keep=akm_output_module
 
 export SYNTH_LIBS SYNTH_DONT_USE SYNTH_THREADS
 
-# The whole build of one scheme in one run. The input and output modules are
-# kept, and the status file lets one miss not hide the others.
+# The whole build of one scheme in one run. The input, central and output
+# modules are kept, and the status file lets one miss not hide the others.
 synth-%:
 	@mkdir -p $(SYNTH_DIR)/$*
 	start=$$(date +%s); TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR)/$* akm_fabric \
