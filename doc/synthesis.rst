@@ -11,8 +11,8 @@ Each scheme is synthesized whole in one run (``make synth-crrd``,
 ``make synth-cmsd``, ``make synth-crrd_og``). The input, central and output
 modules keep their boundaries, every other module is flattened into its
 parent, and each of the 24 module instances is built with its own
-parameters. A run took 19 to 56 minutes and about 5 GB with 4 threads on a
-shared machine. ``make synth-units`` builds IM(0), CM(0) and OM(0) of every scheme
+parameters. A run took 17 to 56 minutes and about 5 GB with 3 or 4 threads
+on a shared machine. ``make synth-units`` builds IM(0), CM(0) and OM(0) of every scheme
 alone with the fabric constraints on their own ports, and the top level with
 the three modules as black boxes. The reports are written to
 ``build/synth/``, and the synthesis tool and its settings are described in
@@ -62,15 +62,37 @@ checked after layout by ``make pnr``.
 Results
 -------
 
-Each whole build below was run once, with 4 threads on a machine shared with
-other jobs, after the pointer sets and the 2,048-cell input buffers were in
-place. Every build has 1,352 macros: 640 of ``fakeram7_256x256``, 640 of
-``fakeram7_256x32`` and 72 of ``fakeregfile_128x64``.
+The whole builds were measured on three versions of the RTL, named in the
+tables below:
+
+.. list-table:: RTL of the measurements
+   :header-rows: 1
+
+   * - RTL
+     - contents
+   * - earlier
+     - The pointer sets, the 2,048-cell input buffers, the reset stages, the
+       threshold registers and the prefix arbiter.
+   * - base
+     - The earlier RTL with the credit buses registered at the IM inputs,
+       every lost event counted on its way to the log, masking charges
+       counted at the detecting units and the later resynchronization
+       changes.
+   * - current
+     - The base RTL with the dispatch notices registered at the OM input and
+       ``m_axis_tvalid`` driven from a register (see "Timing changes").
+
+The runs on the earlier RTL used 4 threads, and the later runs used
+3. All ran on a machine shared with other jobs. Every build has 1,352 macros:
+640 of ``fakeram7_256x256``, 640 of ``fakeram7_256x32`` and 72 of
+``fakeregfile_128x64``.
 
 .. list-table:: Whole builds
    :header-rows: 1
 
    * - run
+     - RTL
+     - kept modules
      - cells
      - flops
      - layout estimate
@@ -78,6 +100,8 @@ place. Every build has 1,352 macros: 640 of ``fakeram7_256x256``, 640 of
      - run time
      - peak memory
    * - ``make synth-crrd``
+     - earlier
+     - IM, CM, OM
      - 4,959,425
      - 899,813
      - -6.3 ps
@@ -85,6 +109,8 @@ place. Every build has 1,352 macros: 640 of ``fakeram7_256x256``, 640 of
      - 56 min
      - 4.8 GB
    * - ``make synth-cmsd``
+     - earlier
+     - IM, CM, OM
      - 5,031,625
      - 902,439
      - -6.4 ps
@@ -92,127 +118,203 @@ place. Every build has 1,352 macros: 640 of ``fakeram7_256x256``, 640 of
      - 35 min
      - 5.0 GB
    * - ``make synth-crrd_og``
+     - earlier
+     - IM, CM, OM
      - 5,081,373
      - 905,810
      - -6.3 ps
      - -1,350 ps
      - 19 min
      - 5.1 GB
+   * - ``make synth-crrd_og``
+     - base
+     - IM, CM, OM, each built in place
+     - stopped
+     - stopped
+     - none
+     - none
+     - 14 min when stopped
+     - 9.4 GB when stopped
+   * - ``make synth-crrd_og``
+     - current
+     - IM, OM
+     - 5,112,800
+     - 920,022
+     - -21.6 ps
+     - -1,412 ps
+     - 20 min
+     - 4.9 GB
+   * - ``make synth-cmsd``
+     - current
+     - IM, OM
+     - 5,014,280
+     - 916,638
+     - -20.8 ps
+     - -1,400 ps
+     - 19 min
+     - 4.8 GB
+   * - ``make synth-crrd``
+     - current
+     - IM, CM, OM
+     - 5,024,216
+     - 914,509
+     - -21.2 ps
+     - -1,517 ps
+     - 17 min
+     - 4.8 GB
 
-.. list-table:: Modules of the whole builds
+No build passes. The best figure of each is -6.3 ps for CRRD, -6.4 ps for
+CMSD and -6.3 ps for CRRD-OG, all on the earlier RTL with the three modules
+kept. On the current RTL they miss by 20.8 to 21.6 ps.
+
+Kept modules are built once each, with the times at their ports fixed before
+the top is built. With the three modules kept, the worst paths by the layout
+estimate are wires of the top level between kept modules. On the earlier RTL,
+in ``make synth-crrd`` the accept and the sideband of link 7 from IM(7) to
+CM(7) miss by 6.3 ps, and ``m_axis_tvalid`` of OM(7) to its output ports by
+1.9 ps. In ``make synth-cmsd`` the accept and sideband of link 7 from IM(1) to
+CM(7) miss by 6.4 ps, and ``m_axis_tvalid`` of OM(7) by 2.8 ps. In
+``make synth-crrd_og`` the sideband and accept of link 0 from IM(4) to CM(0)
+miss by 6.3 ps, and ``m_axis_tvalid`` of OM(7) by 2.7 ps. Each is a single
+buffer that the estimate leaves to layout, given 41.6 to 42.5 ps between the
+times that synthesis assigned to the two module ports and found to need 44.3
+to 48.1 ps. As whole paths the IM to CM wires are far from the clock. The IM
+drives the accept and the sideband from registers, and the CM alone
+(``make synth-units``, below), with its inputs arriving 750 ps after the edge,
+has no path with less than 939 ps of slack. That miss lies in how synthesis
+shares the slack of each path between the two modules and the top-level wire.
+``m_axis_tvalid`` instead passed through a gate behind the reset net of the
+whole OM, which the current RTL removes.
+
+On the current RTL with the three modules kept (``make synth-crrd``),
+``m_axis_tvalid`` is no longer among the four worst paths from a module to an
+output port that the estimate lists. The accept and sideband of link 7 from
+IM(1) to CM(7) miss by 6.5 ps as before, and ``s_axis_tready`` of IM(1),
+which the reset of the IM gates as the reset of the OM gated
+``m_axis_tvalid``, misses its output ports by 3.5 ps. The worst path of the
+build, though, lies inside every IM. The ``dropped`` field of its event
+output is needed 111.8 ps after the edge and leaves its register at 132.3 ps
+(-20.2 to -21.2 ps across the eight IMs). The fault manager adds these counts
+to the number of events that its own queues lose in the same cycle, which
+depends on the grant among its sources, and registers the sum. This sum came
+with the counting of every lost event in the base RTL. Inside the IMs, a path
+from the reset stage to the occupancy counters of the VOQ manager misses by
+3.1 ps.
+
+Two other arrangements were tried:
+
+* Every kept module built in place, with the times of the whole design
+  (``make synth-crrd_og`` on the base RTL), needed 9.4 GB after 14 minutes,
+  still in word-level optimization, against about 5 GB for the whole run of a
+  build with modules built once. The run was stopped to keep the shared
+  machine from running out of memory, and gave no figure.
+* With the CMs flattened into the top and the IMs and OMs kept
+  (``make synth-crrd_og`` and ``make synth-cmsd`` on the current RTL), the
+  wires from the IMs into the CM logic meet, and so does every path of the
+  top level (+0.003 ps in CRRD-OG and +0.25 ps in CMSD, both on
+  ``s_axis_tready`` from an IM to its output ports). The event output of
+  every IM misses as with the modules kept (-19.1 to -21.6 ps), and paths
+  inside the IMs from the slot timer of the dispatch matcher to the buffer
+  monitor miss by up to 12.4 ps in CRRD-OG and 13.7 ps in CMSD. The flow
+  therefore keeps all three modules.
+
+A register in the fault manager between the dropped counts of the sources
+and their sum, or on the event buses of the IMs at its inputs, would give
+the event output a whole cycle. Neither is part of the current RTL.
+
+.. list-table:: Modules of the whole builds on the current RTL
    :header-rows: 1
 
    * - module
-     - build
+     - run
      - instances
      - cells each
      - flops each
      - macros each
      - worst slack inside, layout estimate
    * - ``akm_input_module``
-     - CRRD
+     - ``make synth-crrd``
      - 8
-     - 318,957 to 323,770
-     - 56,057 to 56,061
+     - 325,680 to 329,811
+     - 57,005 to 57,010
      - 136
-     - +0.2 to +6.6 ps
-   * - ``akm_input_module``
-     - CMSD
-     - 8
-     - 324,203 to 331,189
-     - 56,391 to 56,394
-     - 136
-     - +4.0 to +6.6 ps
-   * - ``akm_input_module``
-     - CRRD-OG
-     - 8
-     - 326,725 to 333,919
-     - 56,700 to 56,704
-     - 136
-     - +5.0 to +6.6 ps
+     - -21.2 to -20.2 ps
    * - ``akm_central_module``
-     - CRRD, CMSD
+     - ``make synth-crrd``
      - 8
-     - 16,649 to 16,692
-     - 3,106
+     - 16,863 to 16,888
+     - 3,113
      - 0
-     - +12.8 to +19.2 ps
-   * - ``akm_central_module``
-     - CRRD-OG
-     - 8
-     - 17,554 to 17,627
-     - 3,219
-     - 0
-     - +11.7 to +14.8 ps
+     - +9.5 to +29.4 ps
    * - ``akm_output_module``
-     - CRRD
+     - ``make synth-crrd``
      - 8
-     - 272,256 to 274,686
-     - 51,816 to 51,817
+     - 272,853 to 277,449
+     - 52,265 to 52,268
      - 33
-     - +2.4 to +15.9 ps
+     - +0.6 to +10.4 ps
+   * - ``akm_fabric`` (CSR, fault manager, reset)
+     - ``make synth-crrd``
+     - 1
+     - 68,345
+     - 15,413
+     - 0
+     - -6.5 ps
+   * - ``akm_input_module``
+     - ``make synth-cmsd``, CMs flattened
+     - 8
+     - 326,313 to 328,051
+     - 57,338 to 57,342
+     - 136
+     - -20.8 to -19.1 ps
    * - ``akm_output_module``
-     - CMSD, CRRD-OG
+     - ``make synth-cmsd``, CMs flattened
      - 8
-     - 276,314 to 278,110
-     - 51,811 to 51,812
+     - 273,076 to 276,756
+     - 52,265 to 52,268
      - 33
-     - +7.0 to +22.2 ps
-   * - ``akm_fabric`` (CSR, fault manager, reset)
-     - CRRD
+     - +1.4 to +19.3 ps
+   * - ``akm_fabric`` (CMs, CSR, fault manager, reset)
+     - ``make synth-cmsd``, CMs flattened
      - 1
-     - 67,350
-     - 11,947
+     - 198,021
+     - 39,783
      - 0
-     - -6.3 ps
-   * - ``akm_fabric`` (CSR, fault manager, reset)
-     - CMSD
+     - +0.25 ps
+   * - ``akm_input_module``
+     - ``make synth-crrd_og``, CMs flattened
+     - 8
+     - 338,024 to 339,753
+     - 57,646 to 57,650
+     - 136
+     - -21.6 to -19.5 ps
+   * - ``akm_output_module``
+     - ``make synth-crrd_og``, CMs flattened
+     - 8
+     - 272,944 to 277,598
+     - 52,265 to 52,268
+     - 33
+     - +0.6 to +12.2 ps
+   * - ``akm_fabric`` (CMs, CSR, fault manager, reset)
+     - ``make synth-crrd_og``, CMs flattened
      - 1
-     - 66,383
-     - 11,947
+     - 205,672
+     - 40,703
      - 0
-     - -6.4 ps
-   * - ``akm_fabric`` (CSR, fault manager, reset)
-     - CRRD-OG
-     - 1
-     - 66,630
-     - 11,947
-     - 0
-     - -6.3 ps
-
-The worst paths of all three builds by the layout estimate are wires of the
-top level between kept modules. In ``make synth-crrd`` the accept and the
-sideband of link 7 from IM(7) to CM(7) miss by 6.3 ps, and ``m_axis_tvalid``
-of OM(7) to its output ports by 1.9 ps. In ``make synth-cmsd`` the accept and
-sideband of link 7 from IM(1) to CM(7) miss by 6.4 ps, and ``m_axis_tvalid``
-of OM(7) by 2.8 ps. In ``make synth-crrd_og`` the sideband and accept of
-link 0 from IM(4) to CM(0) miss by 6.3 ps, and ``m_axis_tvalid`` of OM(7) by
-2.7 ps. Each is a single buffer that the estimate leaves to
-layout, given 41.6 to 42.5 ps between the times that synthesis assigned to
-the two module ports and found to need 44.3 to 48.1 ps. The paths inside
-the modules all meet, with the least slack shown above. As whole paths these
-are far from the clock. The IM drives the accept and the sideband from
-registers, and the CM alone (``make synth-units``, below), with its inputs
-arriving 750 ps after the edge, has no path with less than 939 ps of slack. The
-miss therefore lies in how synthesis shares the slack of each path between
-the two modules and the top-level wire, and not in the logic. It has not been
-closed, because a second run of the whole build did not fit in the time.
+     - +0.003 ps
 
 The unbuffered worst path of every build runs from the slot timer of the
-dispatch matcher of an IM (IM(0) in CRRD, IM(1) in CMSD, IM(6) in CRRD-OG) through the
-write-data select of the buffer to the write data of one bank, which drives
-the four macro pairs of the 1,024-row bank. Its last net, unbuffered, costs
-1,383 ps in CRRD. The layout estimate buffers it.
+dispatch matcher of an IM through the write-data select of the buffer to the
+write data of one bank, which drives the four macro pairs of the 1,024-row
+bank. Its last net, unbuffered, costs 1,383 ps in CRRD on the earlier RTL.
+The layout estimate buffers it.
 
-``make synth-cmsd`` had not completed before these changes. The operating
-system stopped it when the shared machine ran out of memory, because
-synthesis then held the largest process (4.5 GB after 34 minutes, still
-mapping). No structure of the CMSD build blows up. Its completed run needed
-5.0 GB at its peak, about as much as the CRRD build, and it completed because
-enough memory was free. A whole build therefore needs about 5 GB free for its
-whole run. At 512 cells, 41% of the gates of the stopped run came from the
-next-pointer arrays and 37% from the free-list rows, all in flops, and these
-arrays are now register-file macros.
+A whole build needs about 5 GB free for its whole run. An earlier run of
+``make synth-cmsd`` was stopped by the operating system when the shared
+machine ran out of memory (4.5 GB after 34 minutes, still mapping). At 512
+cells, 41% of the gates of that run came from the next-pointer arrays and 37%
+from the free-list rows, all in flops, and these arrays are now register-file
+macros.
 
 The units alone (``make synth-units``) give the slacks below. At their own
 ports they see the fabric's 750 ps input and output delays, where the whole
@@ -288,7 +390,7 @@ pointer sets and the 2,048-cell buffers were merged.
 Timing changes
 --------------
 
-Three paths missed the clock in earlier whole builds and were changed in the
+Four paths missed the clock in earlier whole builds and were changed in the
 RTL:
 
 * The synchronized reset left ``akm_reset_sync`` and reached every unit in
@@ -305,6 +407,12 @@ RTL:
   synthesis mapped as a ripple through the 64 requests of a link arbiter. It
   is now a log-depth prefix OR, and the proof of the arbiter shows it equal to
   the carry form at widths 1, 2, 3, 5, 8 and 64.
+* ``m_axis_tvalid`` was the valid register of the egress port gated with the
+  reset of the OM, whose net reaches all 52,000 flops of the module. The
+  valid register is now cleared by that reset at once as well as at the
+  clock, so the output leaves the module straight from a register and still
+  falls as soon as ``rst_n`` does. The lint waiver for the reset that is
+  used both ways gives this reason.
 
 The input modules stay close to the clock inside. Their worst paths start at
 the slot-cycle registers, which synthesis shares between the slot timers of
@@ -358,8 +466,13 @@ per ingress port, 16 beats per egress port).
 Not run
 -------
 
-* No second attempt of any whole build was run, so the misses of about 6 ps
-  on top-level wires remain.
+* No build of the current RTL passes. CRRD-OG was run twice (once stopped),
+  CMSD once and CRRD once, and the event output of the IMs needs a change of
+  the fault manager (see "Results").
+* ``make synth-crrd_og`` was not run on the current RTL with the three
+  modules kept, so the current flow has no CRRD-OG figure.
+* ``make synth-cmsd`` was not run on the current RTL with the three modules
+  kept.
 * ``make synth-units`` was not run again after the pointer sets and the
   2,048-cell buffers were merged.
 * Hold is not timed here.
