@@ -162,6 +162,15 @@ The runs on the earlier RTL used 4 threads, and the later runs used
      - -1,517 ps
      - 17 min
      - 4.8 GB
+   * - ``make synth-cmsd``
+     - current
+     - IM, CM, OM
+     - 5,014,581
+     - 917,172
+     - -21.6 ps
+     - -1,342 ps
+     - 15 min
+     - 4.7 GB
 
 No build passes. The best figure of each is -6.3 ps for CRRD, -6.4 ps for
 CMSD and -6.3 ps for CRRD-OG, all on the earlier RTL with the three modules
@@ -186,20 +195,22 @@ shares the slack of each path between the two modules and the top-level wire.
 ``m_axis_tvalid`` instead passed through a gate behind the reset net of the
 whole OM, which the current RTL removes.
 
-On the current RTL with the three modules kept (``make synth-crrd``),
-``m_axis_tvalid`` is no longer among the four worst paths from a module to an
-output port that the estimate lists. The accept and sideband of link 7 from
-IM(1) to CM(7) miss by 6.5 ps as before, and ``s_axis_tready`` of IM(1),
+On the current RTL with the three modules kept (``make synth-crrd`` and
+``make synth-cmsd``), ``m_axis_tvalid`` is no longer among the four worst
+paths from a module to an output port that the estimate lists. Wires from an
+IM into a CM miss by 6.5 ps (link 7 from IM(1) to CM(7) in CRRD) and 6.6 ps
+(link 3 from IM(7) to CM(3) in CMSD) as before. ``s_axis_tready`` of one IM,
 which the reset of the IM gates as the reset of the OM gated
-``m_axis_tvalid``, misses its output ports by 3.5 ps. The worst path of the
-build, though, lies inside every IM. The ``dropped`` field of its event
-output is needed 111.8 ps after the edge and leaves its register at 132.3 ps
-(-20.2 to -21.2 ps across the eight IMs). The fault manager adds these counts
+``m_axis_tvalid``, misses its output ports by 3.5 ps. The worst path of
+each build, though, lies inside every IM. The ``dropped`` field of its event
+output is needed 111.7 to 111.8 ps after the edge and leaves its register at
+132.3 to 132.5 ps (-19.8 to -21.6 ps across the eight IMs of both builds). The fault manager adds these counts
 to the number of events that its own queues lose in the same cycle, which
 depends on the grant among its sources, and registers the sum. This sum came
-with the counting of every lost event in the base RTL. Inside the IMs, a path
-from the reset stage to the occupancy counters of the VOQ manager misses by
-3.1 ps.
+with the counting of every lost event in the base RTL. Inside the IMs, paths
+from the reset stage to the occupancy counters of the VOQ manager (CRRD) and
+from the slot timer to a read stage of the buffer (CMSD) miss by 3.1 ps and
+3.0 ps.
 
 Two other arrangements were tried:
 
@@ -221,6 +232,9 @@ Two other arrangements were tried:
 A register in the fault manager between the dropped counts of the sources
 and their sum, or on the event buses of the IMs at its inputs, would give
 the event output a whole cycle. Neither is part of the current RTL.
+
+The CMs and OMs of ``make synth-cmsd`` come out as those of
+``make synth-crrd``, since the scheme changes only the IMs.
 
 .. list-table:: Modules of the whole builds on the current RTL
    :header-rows: 1
@@ -260,6 +274,20 @@ the event output a whole cycle. Neither is part of the current RTL.
      - 15,413
      - 0
      - -6.5 ps
+   * - ``akm_input_module``
+     - ``make synth-cmsd``
+     - 8
+     - 324,920 to 328,011
+     - 57,338 to 57,342
+     - 136
+     - -21.6 to -19.8 ps
+   * - ``akm_fabric`` (CSR, fault manager, reset)
+     - ``make synth-cmsd``
+     - 1
+     - 68,347
+     - 15,413
+     - 0
+     - -6.6 ps
    * - ``akm_input_module``
      - ``make synth-cmsd``, CMs flattened
      - 8
@@ -466,13 +494,11 @@ per ingress port, 16 beats per egress port).
 Not run
 -------
 
-* No build of the current RTL passes. CRRD-OG was run twice (once stopped),
-  CMSD once and CRRD once, and the event output of the IMs needs a change of
-  the fault manager (see "Results").
+* No build of the current RTL passes. CRRD-OG and CMSD were each run twice
+  (the first CRRD-OG run stopped) and CRRD once, and the event output of the
+  IMs needs a change of the fault manager (see "Results").
 * ``make synth-crrd_og`` was not run on the current RTL with the three
   modules kept, so the current flow has no CRRD-OG figure.
-* ``make synth-cmsd`` was not run on the current RTL with the three modules
-  kept.
 * ``make synth-units`` was not run again after the pointer sets and the
   2,048-cell buffers were merged.
 * Hold is not timed here.
