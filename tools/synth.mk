@@ -21,9 +21,8 @@ SCHEME_cmsd    := 1
 SCHEME_crrd_og := 2
 
 # Flattening the central modules into the top closed the wires from the input
-# modules but left the input modules' event outputs 20 ps short of the times
-# that the top then gave them, and building every module in place needed far
-# more memory than a run may take.
+# modules but not the misses inside the input modules, and building every
+# module in place needed far more memory than a run may take.
 SYNTH_KEEP     ?= keep=akm_input_module keep=akm_central_module keep=akm_output_module
 
 export SYNTH_LIBS SYNTH_DONT_USE SYNTH_THREADS
