@@ -139,7 +139,11 @@ The class counters look at all lanes directly, before the manager's merges,
 so several events of one class in one cycle all count. The number of matching
 lanes per class is registered and added to the 32-bit counter in the next
 cycle. The event overflow class adds the lost events that both merges report
-(their own and those of every lane), registered in the same way.
+(their own and those of every lane), registered in the same way. The lost
+count of every lane is registered at the manager's input before it enters a
+merge, because it comes across the die from its module, so the events that a
+module's merge loses reach the overflow class one cycle after those that the
+manager's merges lose in the same cycle.
 
 Two merges of queue depth 2 take the lanes: one the IMs and the first
 ``K/2`` OMs, the other the CMs, the remaining OMs and the manager's own

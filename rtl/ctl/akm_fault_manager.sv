@@ -94,13 +94,14 @@ module akm_fault_manager
     endcase
   endfunction
 
-  logic    [SlotCycleWidth-1:0]                 slot_cycle;
-  logic    [     SlotWidth-1:0]                 slot_number;
-  logic                                         slot_last;
+  logic    [SlotCycleWidth-1:0]                   slot_cycle;
+  logic    [     SlotWidth-1:0]                   slot_number;
+  logic                                           slot_last;
 
-  logic    [       Sources-1:0]                 arrive;
-  event_t  [       Sources-1:0]                 arrive_info;
-  charge_t [       Sources-1:0][MaxModules-1:0] lane_charge;
+  logic    [       Sources-1:0]                   arrive;
+  event_t  [       Sources-1:0]                   arrive_info;
+  charge_t [       Sources-1:0][  MaxModules-1:0] lane_charge;
+  logic    [       Sources-1:0][DroppedWidth-1:0] lane_dropped;
 
   akm_slot_timer u_slot_timer (
       .clk        (clk),
@@ -111,9 +112,20 @@ module akm_fault_manager
   );
 
   for (genvar source = 0; source < Sources; source++) begin : g_source
-    assign arrive[source]      = events[source].valid;
-    assign arrive_info[source] = events[source].event_info;
-    assign lane_charge[source] = events[source].charge;
+    assign arrive[source]       = events[source].valid;
+    assign arrive_info[source]  = events[source].event_info;
+    assign lane_charge[source]  = events[source].charge;
+    assign lane_dropped[source] = events[source].dropped;
+  end
+
+  // The lost counts cross the die from every module into an adder in front of
+  // the merge registers, so they are registered here first. A loss reaches the
+  // overflow class one cycle later and is still counted once.
+  logic [Sources-1:0][DroppedWidth-1:0] source_dropped;
+
+  always_ff @(posedge clk) begin
+    if (rst) source_dropped <= '0;
+    else source_dropped <= lane_dropped;
   end
 
   // lanes into the two merges, the manager's own events last
@@ -129,7 +141,7 @@ module akm_fault_manager
     localparam int Source = (lane < Modules) ? ImLane + lane : OmLane + lane - Modules;
     assign low_lanes[lane].valid         = events[Source].valid;
     assign low_lanes[lane].event_info    = events[Source].event_info;
-    assign low_lanes[lane].dropped       = events[Source].dropped;
+    assign low_lanes[lane].dropped       = source_dropped[Source];
     assign low_lanes[lane].charge        = '0;
     assign low_lanes[lane].resync_ports  = '0;
     assign low_lanes[lane].resync_module = 1'b0;
@@ -139,7 +151,7 @@ module akm_fault_manager
     localparam int Source = (lane < Links) ? CmLane + lane : OmLane + LowOms + lane - Links;
     assign high_lanes[lane].valid         = events[Source].valid;
     assign high_lanes[lane].event_info    = events[Source].event_info;
-    assign high_lanes[lane].dropped       = events[Source].dropped;
+    assign high_lanes[lane].dropped       = source_dropped[Source];
     assign high_lanes[lane].charge        = '0;
     assign high_lanes[lane].resync_ports  = '0;
     assign high_lanes[lane].resync_module = 1'b0;
