@@ -1355,11 +1355,11 @@ Files under ``rtl/`` that no ``cover`` row builds are listed with no data.
 Row selection
 ~~~~~~~~~~~~~
 
-Group ``cover`` holds every ``ci`` row at 16 ports or fewer, 131 rows in
+Group ``cover`` holds every ``ci`` row at 16 ports or fewer, 143 rows in
 all: the unit rows, the transaction model rows, the worked examples at
 ``N = M = K = 3``, and the rows of ``tb_fabric``, ``tb_registers``,
-``tb_faults`` and ``tb_admission`` at ``N = M = K = 3`` or 4. They make 36
-builds, 14 of them of the whole fabric.
+``tb_faults`` and ``tb_admission`` at ``N = M = K = 3`` or 4. They make 40
+builds, 15 of them of the whole fabric.
 
 The 19 ``ci`` rows at ``N = M = K = 8`` are not counted. A 16-port row runs
 about five times longer in the coverage model of Verilator than in the
@@ -1619,7 +1619,17 @@ Two counts that no check uses did: in both
 ``tb_admission`` rows the credit pair checker counted 27 more checked cycles
 in Verilator (one cycle of all 27 pairs), and in ``admission_quiet_reset``
 the schedule checker compared 66 link slots in Verilator and 63 in the
-simulator. The cause has not been found.
+simulator. Both come from the last clock edge of the run. The harness calls
+``$finish`` in the time step of a rising edge. Verilator runs every process
+that the edge triggered before it stops, while the simulator stopped before
+the checkers' processes of that edge ran, so a count taken at the rising
+edge gets one more cycle in Verilator. The schedule checker compares the
+three IMs' link ``r`` in slot cycle ``r``, and ``admission_quiet_reset`` ends
+in one of those cycles, hence three more. The fabric checker counts at the
+falling edge and gave 1,404 pair checks in both simulators, against 1,377
+from the credit pair checker in the simulator. A testbench of a counter at
+the rising edge and a ``$finish`` after the tenth edge counted 10 edges in
+Verilator and 9 in the simulator.
 
 The following rows at 16 ports or fewer have not been run in Verilator,
 because their builds were not made: ``top_uniform_cmsd``, ``top_stall`` and
@@ -1680,8 +1690,9 @@ unreachable, never to reach the target.
        tables ``ModuleOfVoq`` and ``PortOfVoq``, so they run only at
        elaboration.
    * - ``rtl/ctl/akm_fault_manager.sv`` 85 to 91
-     - ``class_code`` is called with loop constants only, so Verilator folds
-       every call at elaboration and no line of it runs in simulation.
+     - ``class_code`` is called only with the index of an unrolled loop.
+       Verilator folds the case of every call, so its items read 0 although
+       the function runs every cycle, whatever the events.
    * - ``rtl/om/akm_credit_return.sv`` 117
      - The default of the resync scope case. The fault manager broadcasts
        only the scopes port, OM and all, because a ``RESYNC_CTRL`` write of
@@ -1696,6 +1707,40 @@ Verilator ignores ``binsof`` in a cross, so an ``ignore_bins`` of a cross
 is still counted there. A cross combination that the specification rules
 out must therefore also be listed as an excluded bin. None of the crosses
 below has such a combination.
+
+Holes reached by tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The saturation of the starvation watchdog's count has a unit test of its
+own, ``tb_watchdog`` (``dv/unit/voq_manager/tb_watchdog.sv``, row
+``voq_watchdog_saturation``). It drives ``akm_voq_watchdog`` with four VOQs
+and 8-cycle slots, keeps a count and a reported flag per VOQ by the watchdog
+rules of the VOQ manager description, and checks ``starved`` of every VOQ in
+every cycle against them. After 400 slots of random samples, grants and
+thresholds from 0 to 6, VOQs 0 and 1 wait for 65,541 slots with the
+threshold at 0, and VOQ 1 is granted once in the ninth of them. The
+threshold is then raised to 65,535. VOQ 0, whose count has saturated, must
+report in the next slot, and VOQ 1 when its count reaches the top three
+slots later. A count that wrapped would not report. The test also fails
+unless one report came from a saturated count and some count waited at
+saturation. A smaller threshold cannot shorten the wait, because only a
+count at the top shows the saturation. The row simulates about 528,000
+cycles, in under a second in the simulator and 6 seconds in Verilator, where
+it gave all 15 lines and 11 branches of the watchdog. Copies of the watchdog
+whose count wraps, or that report one slot late, failed the test.
+
+Two cells waiting in the staging of one ingress port (the branch of
+``akm_ingress_port`` that keeps the head slot while both wait) need no new
+test. ``top_ingress_backpressure_4`` reaches it at 16 ports: with a counter
+bound to every ingress port, outside the repository, port 0 of IM 0 held two
+waiting cells in 579 cycles of the run in the simulator, and took the two
+other branches of the head slot as well.
+
+The case items of ``class_code`` in the fault manager cannot be reached by
+any test in Verilator 5.052. On a small model, a function with a case on its
+argument, called in an unrolled loop with the loop index, counted every call
+on its first line and 0 on every case item. A constant table in place of the
+function would remove the exclusion.
 
 Cover points
 ~~~~~~~~~~~~
