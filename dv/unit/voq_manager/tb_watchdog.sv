@@ -68,8 +68,14 @@ module tb_watchdog
           expect_report = (threshold != '0) && !reported[v] && (next_count >= int'(threshold));
         end
         if (starved[v] != expect_report) begin
-          fail($sformatf("VOQ %0d starved %0b, expected %0b, count %0d threshold %0d", v,
-                         starved[v], expect_report, count[v], threshold));
+          fail($sformatf(
+               "VOQ %0d starved %0b, expected %0b, count %0d threshold %0d",
+               v,
+               starved[v],
+               expect_report,
+               count[v],
+               threshold
+               ));
         end
         if (slot_last) begin
           if (granted[v]) reported[v] = 1'b0;
@@ -121,7 +127,7 @@ module tb_watchdog
 
     // small thresholds under random samples and grants
     random_traffic(RandomSlots);
-    granted = '1;
+    granted   = '1;
     in_sample = '0;
     next_slot();
 
@@ -147,7 +153,7 @@ module tb_watchdog
     // after a grant the count starts again from zero
     granted = '1;
     next_slot();
-    granted = '0;
+    granted   = '0;
     threshold = WatchdogWidth'(3);
     run_slots(6);
     in_sample = '0;
