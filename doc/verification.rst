@@ -1731,10 +1731,11 @@ whose count wraps, or that report one slot late, failed the test.
 
 Two cells waiting in the staging of one ingress port (the branch of
 ``akm_ingress_port`` that keeps the head slot while both wait) need no new
-test. ``top_ingress_backpressure_4`` reaches it at 16 ports: with a counter
+test. ``top_ingress_backpressure_4`` reaches it at 16 ports. With a counter
 bound to every ingress port, outside the repository, port 0 of IM 0 held two
-waiting cells in 579 cycles of the run in the simulator, and took the two
-other branches of the head slot as well.
+waiting cells in 579 cycles of the run in the simulator and took the two
+other branches of the head slot as well, and the row's Verilator data, built
+alone with the options of ``make coverage``, counted the branch 579 times.
 
 The case items of ``class_code`` in the fault manager cannot be reached by
 any test in Verilator 5.052. On a small model, a function with a case on its
