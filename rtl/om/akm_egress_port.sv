@@ -118,15 +118,21 @@ module akm_egress_port
   assign fifo_pop       = out_from_fifo;
   assign fifo_push      = beat_keep && !out_from_input;
 
+  // The valid register is cleared as soon as the reset is asserted, so that
+  // m_axis_tvalid leaves the module straight from a register instead of
+  // through a gate behind the reset tree of the whole output module.
+  always_ff @(posedge clk or posedge rst) begin
+    if (rst) out_valid <= 1'b0;
+    else if (out_free) out_valid <= out_from_fifo || out_from_input;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      out_valid        <= 1'b0;
       fifo_read_index  <= '0;
       fifo_write_index <= '0;
       fifo_count       <= '0;
       in_flight        <= '0;
     end else begin
-      if (out_free) out_valid <= out_from_fifo || out_from_input;
       if (fifo_pop) fifo_read_index <= fifo_read_index + 1'b1;
       if (fifo_push) fifo_write_index <= fifo_write_index + 1'b1;
       fifo_count <= fifo_count + FifoCountWidth'(fifo_push) - FifoCountWidth'(fifo_pop);
@@ -141,18 +147,16 @@ module akm_egress_port
       fifo_last[fifo_write_index] <= buffer_read.last;
       fifo_user[fifo_write_index] <= buffer_read.last && beat_bad;
     end
-    if (out_from_fifo) begin
-      out_data <= fifo_data[fifo_read_index];
-      out_last <= fifo_last[fifo_read_index];
-      out_user <= fifo_user[fifo_read_index];
-    end else if (out_from_input) begin
-      out_data <= buffer_read.data;
-      out_last <= buffer_read.last;
-      out_user <= buffer_read.last && beat_bad;
+    // one load condition and a plain select, so that no branch leaves the
+    // output register to an unknown default in synthesis
+    if (out_from_fifo || out_from_input) begin
+      out_data <= out_from_fifo ? fifo_data[fifo_read_index] : buffer_read.data;
+      out_last <= out_from_fifo ? fifo_last[fifo_read_index] : buffer_read.last;
+      out_user <= out_from_fifo ? fifo_user[fifo_read_index] : buffer_read.last && beat_bad;
     end
   end
 
-  assign m_axis_tvalid = out_valid && !rst;
+  assign m_axis_tvalid = out_valid;
   assign m_axis_tdata  = out_data;
   assign m_axis_tlast  = out_last;
   assign m_axis_tuser  = out_user;
