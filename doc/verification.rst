@@ -1699,7 +1699,7 @@ unreachable, never to reach the target.
      - ``build_module_table`` and ``build_port_table`` fill the constant
        tables ``ModuleOfVoq`` and ``PortOfVoq``, so they run only at
        elaboration.
-   * - ``rtl/ctl/akm_fault_manager.sv`` 85 to 91
+   * - ``rtl/ctl/akm_fault_manager.sv`` 87 to 93
      - ``class_code`` is called only with the index of an unrolled loop.
        Verilator folds the case of every call, so its items read 0 although
        the function runs every cycle, whatever the events.
@@ -1707,7 +1707,7 @@ unreachable, never to reach the target.
      - The default of the resync scope case. The fault manager broadcasts
        only the scopes port, OM and all, because a ``RESYNC_CTRL`` write of
        scope 3 starts nothing.
-   * - ``rtl/im/akm_ingress_port.sv`` 408 and 409
+   * - ``rtl/im/akm_ingress_port.sv`` 407 and 408
      - The loss of a check event. The event queue of the port holds at most
        two events and gives one up in every cycle before the new ones are
        pushed, and the check event is pushed first, so it always finds
