@@ -1460,7 +1460,8 @@ Coverage and make ci
 ``make coverage`` is not part of ``make ci``. Its builds and runs were
 estimated at about four processor hours (see Run time), which does not fit
 the half hour that ``make ci`` aims at, even beside the other checks at the
-lowest priority, so it runs as a target of its own.
+lowest priority, so it runs as a target of its own. Its one run so far covered 8 of the 40 builds and 43 of the 143 rows in
+60 minutes on 4 jobs (see Results).
 
 Testbenches in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1881,11 +1882,168 @@ them, but only the Verilator data are counted.
 Results
 ~~~~~~~
 
-The figures of a complete run of ``make coverage`` over group ``cover`` go
-in the table below, which lists those of the unit rows until then. The
-fault testbench does not yet build in Verilator 5.052 (see Testbenches in
-Verilator), so its 21 ``cover`` rows fail as not built and give no
-coverage.
+A whole ``make coverage`` has not completed. One run, ``make coverage
+JOBS=4`` at low priority on the landed tree, was stopped after 60 minutes of
+wall-clock time, when the time set aside for it ran out. It had made 8 of
+the 40 builds (the five ``tb_fabric`` builds, both ``tb_faults`` builds and
+``tb_registers`` with ``Scheme = 1``) and run 43 of the 143 rows: every
+``cover`` row of ``tb_fabric`` and ``tb_faults``, and
+``top_registers_cmsd``. Every one of them passed and wrote its data. The
+other ``tb_registers`` builds were compiling. The worked examples,
+``tb_admission``, the model rows and every unit row had not started. The
+five longest top-level compiles took 705 to 2,152 seconds of wall-clock
+time each, on 8 cores shared at a load of 7 to 37, and the longest row
+(``fault_og_emptied``) 599 seconds. Processor time was not recorded,
+because the script writes it at the end.
+
+The table gives the figures of the 43 rows, merged and counted by the
+functions of ``dv/coverage/run_coverage.py`` with the exclusions applied.
+Files that only connect ports (``akm_central_module.sv``,
+``akm_matcher_crrd_grant.sv``, ``akm_fabric.sv``), packages and interfaces
+give no data and are left out. Logic that only the rows not run reach
+counts as missed.
+
+.. list-table:: Partial run on the landed tree
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+   * - ``akm_central_arbiter.sv``
+     - 183 of 185 (98.9%)
+     - 214 of 222 (96.4%)
+   * - ``akm_crossbar.sv``
+     - 24 of 24 (100%)
+     - 33 of 33 (100%)
+   * - ``akm_cell_buffer.sv``
+     - 145 of 145 (100%)
+     - 185 of 185 (100%)
+   * - ``akm_cell_buffer_free_list.sv``
+     - 28 of 28 (100%)
+     - 37 of 37 (100%)
+   * - ``akm_cell_buffer_lists.sv``
+     - 36 of 36 (100%)
+     - 44 of 44 (100%)
+   * - ``akm_cell_buffer_monitor.sv``
+     - 130 of 143 (90.9%)
+     - 144 of 157 (91.7%)
+   * - ``akm_cell_buffer_read_stage.sv``
+     - 28 of 28 (100%)
+     - 36 of 36 (100%)
+   * - ``akm_port_counters.sv``
+     - 25 of 25 (100%)
+     - 32 of 32 (100%)
+   * - ``akm_reg_fanout.sv``
+     - 2 of 2 (100%)
+     - 2 of 2 (100%)
+   * - ``akm_regfile.sv``
+     - 21 of 21 (100%)
+     - 24 of 24 (100%)
+   * - ``akm_reset_stage.sv``
+     - 3 of 3 (100%)
+     - 4 of 4 (100%)
+   * - ``akm_reset_sync.sv``
+     - 3 of 3 (100%)
+     - 4 of 4 (100%)
+   * - ``akm_rr_arbiter.sv``
+     - 14 of 14 (100%)
+     - 15 of 15 (100%)
+   * - ``akm_secded_dec.sv``
+     - 11 of 11 (100%)
+     - 11 of 11 (100%)
+   * - ``akm_secded_enc.sv``
+     - 4 of 4 (100%)
+     - 4 of 4 (100%)
+   * - ``akm_slot_timer.sv``
+     - 7 of 7 (100%)
+     - 9 of 9 (100%)
+   * - ``akm_sram_sp.sv``
+     - 10 of 10 (100%)
+     - 14 of 14 (100%)
+   * - ``akm_csr.sv``
+     - 147 of 147 (100%)
+     - 178 of 178 (100%)
+   * - ``akm_event_merge.sv``
+     - 54 of 54 (100%)
+     - 64 of 64 (100%)
+   * - ``akm_fault_manager.sv``
+     - 176 of 176 (100%)
+     - 221 of 224 (98.7%)
+   * - ``akm_fault_masking.sv``
+     - 104 of 105 (99.0%)
+     - 121 of 123 (98.4%)
+   * - ``akm_dispatch_matcher.sv``
+     - 31 of 31 (100%)
+     - 35 of 35 (100%)
+   * - ``akm_ingress_port.sv``
+     - 137 of 138 (99.3%)
+     - 176 of 178 (98.9%)
+   * - ``akm_input_module.sv``
+     - 24 of 24 (100%)
+     - 28 of 28 (100%)
+   * - ``akm_matcher_cmsd_grant.sv``
+     - 14 of 14 (100%)
+     - 15 of 15 (100%)
+   * - ``akm_matcher_pointers.sv``
+     - 122 of 135 (90.4%)
+     - 142 of 169 (84.0%)
+   * - ``akm_voq_event_class.sv``
+     - 36 of 36 (100%)
+     - 42 of 42 (100%)
+   * - ``akm_voq_events.sv``
+     - 34 of 39 (87.2%)
+     - 37 of 42 (88.1%)
+   * - ``akm_voq_manager.sv``
+     - 137 of 137 (100%)
+     - 162 of 162 (100%)
+   * - ``akm_voq_open_grant.sv``
+     - 74 of 74 (100%)
+     - 86 of 86 (100%)
+   * - ``akm_voq_phase2.sv``
+     - 106 of 106 (100%)
+     - 139 of 139 (100%)
+   * - ``akm_voq_resync.sv``
+     - 50 of 50 (100%)
+     - 61 of 61 (100%)
+   * - ``akm_voq_watchdog.sv``
+     - 15 of 15 (100%)
+     - 18 of 20 (90.0%)
+   * - ``akm_credit_return.sv``
+     - 105 of 105 (100%)
+     - 128 of 128 (100%)
+   * - ``akm_egress_port.sv``
+     - 56 of 56 (100%)
+     - 73 of 73 (100%)
+   * - ``akm_link_receiver.sv``
+     - 146 of 146 (100%)
+     - 172 of 172 (100%)
+   * - ``akm_output_module.sv``
+     - 9 of 9 (100%)
+     - 10 of 10 (100%)
+   * - total
+     - 2,251 of 2,286 (98.5%)
+     - 2,720 of 2,782 (97.8%)
+
+The missed lines of ``akm_voq_events.sv`` are the record of the watchdog
+event, which ``top_control_paths_*`` reach (not run). The misses of
+``akm_matcher_pointers.sv`` and ``akm_cell_buffer_monitor.sv`` are
+pointer access and fault paths that the unit rows drive (not run), and the
+two watchdog branches are the saturation that ``voq_watchdog_saturation``
+reaches (not run here, 100% alone).
+
+109 of the 118 bins were hit. Every bin of ``cg_phase2``,
+``cg_open_grant``, ``cg_dropped_match``, ``cg_grant_error``, ``cg_mask``,
+``cg_auto_mask``, ``cg_resync``, ``cg_resync_race``, ``cg_egress``,
+``cg_stall_length`` and ``cg_ingress`` was hit. The nine bins not hit are
+``cg_matcher.iterations_x_matched.three_x_none``, which the matcher unit
+rows hit, and eight bins of ``cg_secded``: ``buffer.output_module``,
+``ecc_event.several_words`` and ``ecc_event.uncorrected``, and every
+``buffer_x_event`` pair but ``input_module_x_one_word``. The buffer unit
+rows hit all 13 bins in an earlier run. ``fault_secded`` corrupts OM words
+and double-bit words in both buffer kinds, and its run passed in Verilator
+(8 uncorrectable cells in OM 1 and 4 in IM 2, as expected), yet the
+collector bound into the cell buffer counted no OM event and no
+uncorrected word there. The cause has not been found.
 
 The unit rows were measured alone: the 37 ``ci`` rows of the cell buffer
 testbench and the 30 of the dispatch matcher testbench, built by the script
