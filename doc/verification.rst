@@ -2028,8 +2028,8 @@ The missed lines of ``akm_voq_events.sv`` are the record of the watchdog
 event, which ``top_control_paths_*`` reach (not run). The misses of
 ``akm_matcher_pointers.sv`` and ``akm_cell_buffer_monitor.sv`` are
 pointer access and fault paths that the unit rows drive (not run), and the
-two watchdog branches are the saturation that ``voq_watchdog_saturation``
-reaches (not run here, 100% alone).
+two watchdog branches are the saturation and the report, which
+``voq_watchdog_saturation`` reaches (not run here, 100% alone).
 
 109 of the 118 bins were hit. Every bin of ``cg_phase2``,
 ``cg_open_grant``, ``cg_dropped_match``, ``cg_grant_error``, ``cg_mask``,
