@@ -86,30 +86,26 @@ Failing tests
 Not built or not run
 --------------------
 
-* ``make coverage`` is not part of ``make ci`` and has not completed a full
-  run. From the 16-port build measured, it needs about four processor
-  hours, which does not fit the half hour that ``make ci`` aims at. The
-  top-level testbenches give the same verdicts in Verilator as in the
-  simulator in every row run there (see Testbenches in Verilator in the
-  verification manual): the 21 ``tb_faults`` rows at ``N = M = K = 4`` and
-  13 rows of ``tb_fabric``, ``tb_registers`` and ``tb_admission``. A
-  ``make coverage`` run on the landed tree, stopped unfinished after 14 of
-  its 36 builds, passed 37 top-level rows there (CRRD, CMSD and CRRD-OG
-  fabric, register, control-path and fault rows) and 35 unit rows, and no
-  row failed. The other top-level rows at 16 ports or fewer have not been
-  run in Verilator. The
-  cover groups of phase 2, masking, resynchronization and egress and
-  ingress stalls sit in the top level. Their bins have been counted only
-  from four CRRD-OG rows at 16 ports, which left 57 of 118 bins unhit, each
-  expected from the CRRD and CMSD builds, the fault rows,
-  ``top_ingress_backpressure_4`` or the unit rows. The 67 unit rows of the
-  cell buffer and the dispatch matcher gave 100% of lines and 99.0% of
-  branches of their files, and the 51 bins of the matcher and buffer cover
-  groups were all hit. No data seen so far reaches the ingress port's
-  branch for two staging cells waiting at 16 ports, two lines after it
-  that may be unreachable, or the saturation of the watchdog counter
-  (65,535 slots). The exclusion of ``class_code`` in the fault manager was
-  inferred from every line reading zero, not from fault-testbench data.
+* ``make coverage`` is not part of ``make ci`` and has not completed a whole
+  run. One run on the tree with the notice register, the round-robin resync
+  service and the cleared unknown defaults was stopped after 60 minutes
+  with 8 of its 40 builds made and 43 of its 143 rows run, every one
+  passing in Verilator: all cover rows of ``tb_fabric`` and ``tb_faults``
+  and ``top_registers_cmsd``. Over those rows it counted 98.5% of the lines
+  and 97.8% of the branches of ``rtl/`` and 109 of the 118 cover bins. The
+  worked examples, ``tb_admission``, the model rows, the unit rows and two
+  of the three ``tb_registers`` builds were not run, and the later changes
+  of the link receiver, the resync timeout and the lost-event register of
+  the fault manager were not in that tree. Of the unhit bins, one matcher
+  bin is left to the matcher unit rows, and eight bins of ``cg_secded``
+  (OM buffer, several words, uncorrected) read zero although
+  ``fault_secded`` passed in Verilator with 8 uncorrectable OM cells and 4
+  IM cells. The cause was not found. Whether each exclusion still matches a
+  line is checked only at the end of a whole run.
+* The case items of ``class_code`` in the fault manager are excluded from
+  coverage, because Verilator folds a function called with the index of an
+  unrolled loop and counts none of its items. A constant table in its place
+  would remove the exclusion.
 * The 19 ``ci`` rows at ``N = M = K = 8`` (six builds of ``tb_fabric`` and
   ``tb_faults``) are left out of coverage, because their Verilator builds
   would not fit the time of ``make ci``, so logic that only they reach
