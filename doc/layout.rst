@@ -8,7 +8,7 @@ since they differ from CRRD only in the matcher of the input module and the
 open-grant logic of the central module, which ``make synth`` times at full
 size.
 
-The whole 16-port build synthesizes to 1,204,082 cells (``make pnr-gate``),
+The whole 16-port build synthesizes to 1,212,194 cells (``make pnr-gate``),
 far past the 40,000 cells that one layout run can take here, so the layout
 runs unit by unit from one configuration and one constraint file:
 
@@ -73,14 +73,16 @@ Flow
        and hold slack per corner from the routed parasitics, nets without
        wires, cell and macro counts and areas.
      - ``syn/layout_figures.tcl``
-   * - Check of those figures and of the detailed router's DRC count. A
-       missing report, section or figure, or a line that cannot be parsed,
-       fails the check.
+   * - Check of those figures, of the detailed router's DRC count and of
+       the outcome of the equivalence check. A missing report, section or
+       figure, or a line that cannot be parsed, fails the check.
      - ``syn/check_layout.py``
    * - Equivalence of the routed netlist with the RTL of the unit.
      - ``tools/pnr.mk``
    * - Abstracts of the units for the top level, one per instance name.
      - ``syn/block_views.py``
+   * - Side of the port pins of the IM and OM laid out alone.
+     - ``syn/unit_pins.tcl``
    * - Fixed places of the units in the top level, and the ingress and
        egress pins of each module on the die edge beside it.
      - ``syn/top_units.tcl``, ``syn/top_macros.tcl``, ``syn/top_pins.tcl``
@@ -98,12 +100,20 @@ their own ports.
 
 In the top level the four IMs stand in a column at the left edge of the core
 and the four OMs in a column at the right edge, each centered in a quarter of
-the core height, with the CMs in a column at the middle. The pins of the
-ingress ports of an IM are placed on the left edge within the height of that
-IM, and the egress pins of an OM on the right edge beside it, so that no
-port crosses the die. The credit buses from the OMs to the IMs do cross it.
-They leave the OM from a register and enter a register at the IM input,
-which gives them the whole cycle.
+the core height, with the CMs in a column at the middle. Every unit is placed
+unturned. The pins of the ingress ports of an IM are placed on the left edge
+of the die within the height of that IM, and the egress pins of an OM on the
+right edge beside it, so that no port crosses the die. In the layout of the
+unit the same pins are put on the side that faces them: the left side of the
+IM (``s_axis_*``) and the right side of the OM (``m_axis_*``). The other
+pins of a unit are left to the pin placer, because the first IM layout with
+all its fabric pins on its right side failed global routing with
+congestion.
+
+The credit buses from the OMs to the IMs and the dispatch notices from the
+IMs to the OMs cross the die. Each of them enters a register at the input
+of its unit, before any logic, so that the wire has nearly the whole
+cycle.
 
 The units route on M2 to M6 and bring their power grid out as M6 pins. The
 top level routes on M2 to M7 and straps M7 across the units, so that its
@@ -117,6 +127,16 @@ left by the detailed router, and no negative setup or hold slack at WC and
 BC. The equivalence check of each routed netlist must end with exit status
 0. No other outcome, including a check that stops without an answer, is a
 pass.
+
+The RTL reference of every equivalence check, of the units and of the top
+level, must hold no unknown value, so that no point of the netlist is left
+free to take any value. The check refuses to run on a reference that holds
+one, and ``syn/check_layout.py`` fails the layout. The update logic of the
+registers that once gave such values (the buffer read and write flags, the
+ingress write flag, the egress output register and the indirect wait count of
+the register block) now writes the next value in every branch, and the link
+receiver of the OM no longer reads past the end of its expectation array at
+16 ports.
 
 Gate-level test
 ---------------
@@ -138,13 +158,14 @@ only at the ports.
 Results
 -------
 
-The figures below are from one run of ``make pnr`` on the RTL with the
-register stage at the credit inputs of the IM. The run times are the sums of
-the flow's steps up to the final report, without the abstracts for the top
-level. They were measured while other jobs kept the machine's 8 cores loaded
-several times over, so they are upper bounds. Cell counts exclude filler,
-tap and decap cells, and the area counts the standard cells and macros
-placed.
+The figures below are from the last run of each step of ``make pnr`` on the
+RTL with the register stages at the credit inputs of the IM and the notice
+inputs of the OM. Each unit was run through its own targets
+(``pnr-synth-*``, ``pnr-flow-*``, ``pnr-eq-*`` and ``pnr-check-*``). The
+times are wall-clock times of synthesis, layout and abstracts together,
+taken while other jobs kept the machine's 8 cores loaded, and the memory is
+the peak of the largest single process. Cell counts exclude filler, tap and
+decap cells, and the area counts the standard cells and macros placed.
 
 .. list-table:: Units, ``make pnr``
    :header-rows: 1
@@ -160,7 +181,8 @@ placed.
      - nets unrouted
      - router DRC violations
      - equivalence
-     - layout time (min)
+     - time (min)
+     - peak memory (GB)
    * - CM(0)
      - 8,695
      - 1,567
@@ -172,51 +194,83 @@ placed.
      - 0 of 9,852
      - 0
      - equal
-     - 2.2
-   * - IM(0)
-     - 218,087
-     - 29,238
-     - 33
-     - 77,786
-     - 427.2 x 427.2
-     - 317.3 / 1,034.3
-     - 54.5 / 22.2
-     - 0 of 224,522
-     - 0
-     - equal
-     - 47.8
+     - 4.7
+     - 0.4
    * - OM(0)
-     - 179,709
-     - 28,700
+     - 184,073
+     - 28,788
      - 32
-     - 50,183
-     - 346.0 x 346.0
-     - 422.2 / 1,123.6
-     - 55.2 / 23.2
-     - 0 of 185,708
+     - 50,740
+     - 346.4 x 346.4
+     - 250.9 / 1,060.3
+     - 57.8 / 20.9
+     - 0 of 189,998
      - 0
      - equal
-     - 48.0
-   * - top level
-     - 30,418 (synthesis)
-     - 7,401
-     - 12 units
-     -
-     -
+     - 14.9
+     - 3.9
+   * - IM(0)
+     - 149,140 (synthesis)
+     - 29,205 (synthesis)
+     - 33
+     - 75,613 (after global routing)
+     - 427.2 x 427.2
+     - 281.6 at WC after the clock tree step, -111.9 after global routing
      - not reached
-     - not reached
-     - not reached
-     - not reached
+     - unrouted nets left
+     - 900
      - not run
-     - not run
+     - 51.3 (placement to the end of routing)
+     - 4.5
 
-The equivalence checks of the routed netlists took 3.1 minutes and 4.7 GB
-(IM), 5.6 minutes and 4.2 GB (OM) and 13 seconds (CM), each on four threads.
-Each starts from 8 cycles of reset and treats the registers as free, since
-synthesis merges and removes some. The CM reference holds no unknown value,
-and its check gives the netlist no freedom. The IM and OM references still
-hold unknown values (see the known issues), and there the netlist may take
-any value.
+``syn/check_layout.py`` passed CM(0) and OM(0) from their reports. The
+equivalence checks of CM(0) and OM(0) ended with exit status 0, the OM in
+2.3 minutes and 2.8 GB on three threads. Each starts from 8 cycles of reset
+and treats the registers as free, since synthesis merges and removes some.
+The references of IM(0), CM(0), OM(0) and the top level were all written
+from this RTL, and none of them holds an unknown value. The two checks that
+ran therefore left no point of the netlist free, and the checks of the IM
+and the top level, which were not reached, will run with none either.
+
+The IM did not route. In the first run, with its ingress pins on the left
+side and all its fabric pins on the right side, global routing stopped with
+congestion (147% of the routing capacity at the worst place, 10% of the die
+over 100%). In the second run only the ingress pins were placed, on the left
+side. Global routing then passed (142% at the worst place, 7% over 100%),
+but the detailed router ended with 900 violations and unrouted nets after
+37.5 minutes. The violations lie in the middle of the unit (x 200 to 300 um,
+y 150 to 200 um), among the RAM macros, and not at the pins. The macro
+placer places the 33 macros of the IM from the pin positions, and the
+earlier layout with every pin left to the pin placer routed with no
+violation, so the changed macro arrangement is the likely cause.
+
+.. list-table:: Top level, ``make pnr``, one attempt
+   :header-rows: 1
+
+   * - step
+     - result
+   * - synthesis
+     - 30,751 cells, 7,449 registers, 12 unit instances
+   * - placement, WC with estimated wires
+     - worst setup slack -3,545.7 ps, total -3,182 ns, at least 400
+       failing endpoints
+   * - clock tree step
+     - stopped in the timing repair after 2.0 minutes, when the process
+       reached 14.8 GB and was killed
+   * - routing, hold timing, equivalence and report check
+     - not reached
+
+The top level was laid out with the IM abstract written after the global
+routing of the second IM run, because the final one did not exist. Its
+worst path runs from the credit output ``credits[2].message[3]`` of OM(1)
+to the credit input ``credits[6].message[3]`` of IM(3), through 5,118 ps of
+buffered wire. The 400 worst endpoints are all fabric inputs of the units:
+credit inputs of the IMs (150, down to -3,546 ps), link data inputs of the
+OMs from the CMs (174, down to -2,276 ps) and notice inputs of the OMs (72,
+down to -2,480 ps). No ingress or egress port is among them, whereas before
+the ingress pins faced the edge the ingress data were the worst paths at
+-3,506 ps. The fabric pins, left to the pin placer, lie on any side of their
+unit, and the wires between them go round the 427 um IMs and the 346 um OMs.
 
 .. list-table:: Gate-level test, ``make pnr-gate``
    :header-rows: 1
@@ -226,32 +280,24 @@ any value.
      - cells delivered
      - cycles with an unknown control output
      - result
-   * - 1,217,169 cells, 243,578 registers
+   * - 1,212,194 cells, 243,833 registers
      - 9,811
      - 9,480 of 9,480
      - 0
      - passed
 
-Synthesis of the gate-level netlist took 29 minutes and its simulation
-8 minutes on the loaded machine.
+Synthesis of the gate-level netlist took 4.2 minutes and 3.8 GB, and its
+simulation 1.8 minutes and 2.0 GB.
 
 Not run
 -------
 
-* The layout of the top level did not finish on this RTL. Its second
-  attempt, with the IM credit register stage, the fixed unit places and
-  the pin constraints, was stopped for lack of time at the start of the
-  clock tree step. After placement the worst setup slack at WC was
-  -3,506 ps with estimated wires (-1,844 ps in the first attempt at the
-  same point), and the total was -5,438 ns. The worst paths run from the
-  ingress pins on the left edge to the data inputs of the IM beside them
-  (-2.4 to -3.5 ns), because the IM's own pins for those inputs lie on
-  other sides of the 427 um unit and the wires go round it, and the IM's
-  timing model needs the data 938 ps before its clock. The notices from
-  every IM to every OM are next (-2.2 ns at the OM's notice inputs), as
-  they cross the die between the columns and end in logic. No credit path
-  was among the eight worst endpoints. The routing, hold timing,
-  equivalence check and report check of the top level were not run.
+* The top level has neither routing nor hold timing, equivalence check or
+  report check. Its only attempt on this RTL stopped in the clock tree
+  step, and no second attempt was started, because the IM did not route and
+  the fabric pins of the IM and OM must first face the middle of the die.
+* The equivalence check and report check of the IM were not run, as it has
+  no routed netlist.
 * IM(1) to IM(3), CM(1) to CM(3) and OM(1) to OM(3) are not laid out alone,
   and the CMSD and CRRD-OG builds are not laid out.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
