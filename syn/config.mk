@@ -49,8 +49,19 @@ else ifeq ($(LAYOUT_UNIT),cm)
 export MAX_ROUTING_LAYER = M6
 export CORE_UTILIZATION  = 25
 export PLACE_DENSITY     = 0.55
+else ifeq ($(LAYOUT_UNIT),im)
+# The detailed router left violations between the 33 RAM macros of the IM
+# at 40% utilization and a 2 um halo, so the IM gets a larger die and wider
+# channels between its macros.
+export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)/unit_pins.tcl
+export PLACE_PINS_ARGS   = -min_distance 5 -min_distance_in_tracks
+export MACRO_PLACE_HALO  = 4 4
+export MAX_ROUTING_LAYER = M6
+export CORE_UTILIZATION  = 32
+export PLACE_DENSITY     = 0.50
 else
 export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)/unit_pins.tcl
+export PLACE_PINS_ARGS   = -min_distance 5 -min_distance_in_tracks
 export MAX_ROUTING_LAYER = M6
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.55
