@@ -105,10 +105,18 @@ unturned. The pins of the ingress ports of an IM are placed on the left edge
 of the die within the height of that IM, and the egress pins of an OM on the
 right edge beside it, so that no port crosses the die. In the layout of the
 unit the same pins are put on the side that faces them: the left side of the
-IM (``s_axis_*``) and the right side of the OM (``m_axis_*``). The other
-pins of a unit are left to the pin placer, because the first IM layout with
-all its fabric pins on its right side failed global routing with
-congestion.
+IM (``s_axis_*``) and the right side of the OM (``m_axis_*``). The fabric
+pins (``link``, ``sched``, ``notices`` and ``credits``) are put on the
+opposite side, which faces the middle of the die. Every unit pin is kept at
+least 5 routing tracks from the next one, which spreads the 1,444 fabric
+pins of the IM and the 1,232 of the OM along most of their side. The other
+pins (``control``, ``regs``, ``events``, clock and
+resets) are left to the pin placer.
+
+The IM is laid out at 32% utilization with a placement density of 0.50 and
+a 4 um halo round each RAM macro, against 40%, 0.55 and 2 um for the OM.
+The IM routes among its 33 macros in the middle of the unit, and at the
+settings of the OM its detailed router left violations there.
 
 The credit buses from the OMs to the IMs and the dispatch notices from the
 IMs to the OMs cross the die. Each of them enters a register at the input
@@ -158,14 +166,17 @@ only at the ports.
 Results
 -------
 
-The figures below are from the last run of each step of ``make pnr`` on the
-RTL with the register stages at the credit inputs of the IM and the notice
-inputs of the OM. Each unit was run through its own targets
-(``pnr-synth-*``, ``pnr-flow-*``, ``pnr-eq-*`` and ``pnr-check-*``). The
-times are wall-clock times of synthesis, layout and abstracts together,
-taken while other jobs kept the machine's 8 cores loaded, and the memory is
-the peak of the largest single process. Cell counts exclude filler, tap and
-decap cells, and the area counts the standard cells and macros placed.
+The figures below are from the two layout attempts made on the RTL with the
+register stages at the credit inputs of the IM and the notice inputs of the
+OM. The first attempt left the fabric pins of the IM and OM to the pin
+placer. The second put them on the side facing the middle, as described
+above, and gave the IM its larger die and halo. Each unit was run through its
+own targets (``pnr-synth-*``, ``pnr-flow-*``, ``pnr-eq-*`` and
+``pnr-check-*``). The times are wall-clock times of layout and abstracts
+together, taken while other jobs kept the machine's 8 cores loaded, and the
+memory is the peak of the largest single process. Cell counts exclude
+filler, tap and decap cells, and the area counts the standard cells and
+macros placed.
 
 .. list-table:: Units, ``make pnr``
    :header-rows: 1
@@ -196,7 +207,20 @@ decap cells, and the area counts the standard cells and macros placed.
      - equal
      - 4.7
      - 0.4
-   * - OM(0)
+   * - OM(0), second attempt
+     - 185,239
+     - 28,788
+     - 32
+     - 50,943
+     - 346.4 x 346.4
+     - 283.4 / 1,056.1
+     - 58.5 / 22.5
+     - 0 of 191,165
+     - 0
+     - equal
+     - 38.9
+     - 4.3
+   * - OM(0), first attempt
      - 184,073
      - 28,788
      - 32
@@ -209,7 +233,20 @@ decap cells, and the area counts the standard cells and macros placed.
      - equal
      - 14.9
      - 3.9
-   * - IM(0)
+   * - IM(0), second attempt
+     - 149,140 (synthesis)
+     - 29,205 (synthesis)
+     - 33
+     - 77,555 (after global routing)
+     - 477.3 x 477.3
+     - 262.3 at WC after the clock tree step, -348.3 after global routing
+     - 17.2 at WC after the clock tree step, -4.0 after global routing
+     - not reached
+     - 930 when stopped
+     - not run
+     - 41.5 (layout until the stop in detailed routing)
+     - 5.1
+   * - IM(0), first attempt
      - 149,140 (synthesis)
      - 29,205 (synthesis)
      - 33
@@ -223,54 +260,114 @@ decap cells, and the area counts the standard cells and macros placed.
      - 51.3 (placement to the end of routing)
      - 4.5
 
-``syn/check_layout.py`` passed CM(0) and OM(0) from their reports. The
-equivalence checks of CM(0) and OM(0) ended with exit status 0, the OM in
-2.3 minutes and 2.8 GB on three threads. Each starts from 8 cycles of reset
-and treats the registers as free, since synthesis merges and removes some.
-The references of IM(0), CM(0), OM(0) and the top level were all written
-from this RTL, and none of them holds an unknown value. The two checks that
-ran therefore left no point of the netlist free, and the checks of the IM
-and the top level, which were not reached, will run with none either.
+``syn/check_layout.py`` passed CM(0) and both OM(0) layouts from their
+reports. The equivalence checks of CM(0) and OM(0) ended with exit status 0,
+the OM of the second attempt in 4.3 minutes and 2.8 GB on three threads,
+together with its report check. Each check starts from 8 cycles of reset and
+treats the registers as free, since synthesis merges and removes some. The
+references of IM(0), CM(0), OM(0) and the top level were all written from
+this RTL, and none of them holds an unknown value.
 
-The IM did not route. In the first run, with its ingress pins on the left
-side and all its fabric pins on the right side, global routing stopped with
-congestion (147% of the routing capacity at the worst place, 10% of the die
-over 100%). In the second run only the ingress pins were placed, on the left
-side. Global routing then passed (142% at the worst place, 7% over 100%),
-but the detailed router ended with 900 violations and unrouted nets after
-37.5 minutes. The violations lie in the middle of the unit (x 200 to 300 um,
-y 150 to 200 um), among the RAM macros, and not at the pins. The macro
-placer places the 33 macros of the IM from the pin positions, and the
-earlier layout with every pin left to the pin placer routed with no
-violation, so the changed macro arrangement is the likely cause.
+The IM did not route in either attempt. In the first attempt the macro
+placer arranged the 33 macros from pins left on any side. Global routing
+passed (142% of the routing capacity at the worst place, 7% of the die over
+100%), but the detailed router ended with 900 violations and unrouted nets
+after 37.5 minutes, among the RAM macros in the middle of the unit (x 200 to
+300 um, y 150 to 200 um). An earlier run with all fabric pins on the right
+side of the 427 um die had stopped in global routing with congestion (147%
+at the worst place, 10% of the die over 100%).
 
-.. list-table:: Top level, ``make pnr``, one attempt
+In the second attempt global routing passed with 9% of the die over 100%, up
+to 143% near (293.0, 314.6) um, again in the middle of the unit among the
+macros. Setup slack after global routing was -348.3 ps at WC. The timing
+repair of that step had last reported the path from
+``u_dispatch_matcher.u_slot_timer.slot_cycle[0]`` to the output
+``s_axis_tready[0]`` at -101.7 ps, before the repaired nets were routed
+again. The detailed router converged faster than in the first attempt (1,713
+violations after its fifth iteration, against 5,865), and 930 violations
+were left at the last progress line of the sixth iteration. The process was
+then killed by the operating system at 5.1 GB after 13.0 minutes, when the
+machine ran out of memory, so the second attempt has no final violation
+count.
+
+.. list-table:: Top level, ``make pnr``
    :header-rows: 1
 
    * - step
-     - result
+     - first attempt
+     - second attempt
    * - synthesis
      - 30,751 cells, 7,449 registers, 12 unit instances
+     - the same netlist
+   * - unit abstracts used
+     - CM and OM final, IM after its global routing
+     - CM and OM final, IM after its placement
    * - placement, WC with estimated wires
-     - worst setup slack -3,545.7 ps, total -3,182 ns, at least 400
-       failing endpoints
+     - worst setup slack -3,545.7 ps after resizing and -2,884.4 ps after
+       detailed placement, at least 400 failing endpoints
+     - worst setup slack -2,029.0 ps after resizing and -1,483.5 ps after
+       detailed placement (total -1,273 ns), at least 400 failing
+       endpoints
    * - clock tree step
      - stopped in the timing repair after 2.0 minutes, when the process
        reached 14.8 GB and was killed
+     - the tree was built (7,461 sinks, 986 clock buffers, 169 levels, skew
+       1,140.8 ps, latency up to 6,447.8 ps), and the timing repair was
+       killed by the operating system after 2.2 minutes at 7.6 GB, when
+       the machine ran out of memory
    * - routing, hold timing, equivalence and report check
      - not reached
+     - not reached
 
-The top level was laid out with the IM abstract written after the global
-routing of the second IM run, because the final one did not exist. Its
-worst path runs from the credit output ``credits[2].message[3]`` of OM(1)
-to the credit input ``credits[6].message[3]`` of IM(3), through 5,118 ps of
-buffered wire. The 400 worst endpoints are all fabric inputs of the units:
-credit inputs of the IMs (150, down to -3,546 ps), link data inputs of the
-OMs from the CMs (174, down to -2,276 ps) and notice inputs of the OMs (72,
-down to -2,480 ps). No ingress or egress port is among them, whereas before
-the ingress pins faced the edge the ingress data were the worst paths at
--3,506 ps. The fabric pins, left to the pin placer, lie on any side of their
-unit, and the wires between them go round the 427 um IMs and the 346 um OMs.
+In the first attempt the worst path ran from the credit output
+``credits[2].message[3]`` of OM(1) to the credit input
+``credits[6].message[3]`` of IM(3), through 5,118 ps of buffered wire. The
+400 worst endpoints were all fabric inputs of the units: credit inputs of
+the IMs (150, down to -3,546 ps), link data inputs of the OMs from the CMs
+(174, down to -2,276 ps) and notice inputs of the OMs (72, down to
+-2,480 ps). The fabric pins, left to the pin placer, lay on any side of
+their unit, and the wires between them went round the 427 um IMs and the
+346 um OMs.
+
+With the fabric pins facing the middle the worst slack after detailed
+placement improved from -2,884.4 ps to -1,483.5 ps. The worst path runs from
+the register ``u_fault_manager.resync_index[3]`` of the top level to the
+input ``control.ctrl[3]`` of OM(0), through 3,139 ps of buffered wire. The
+``control`` pins of the units are still left to the pin placer. The 400
+worst endpoints after detailed placement are listed below.
+
+.. list-table:: Top level, 400 worst setup endpoints at WC after placement, second attempt
+   :header-rows: 1
+
+   * - endpoints
+     - count
+     - worst slack (ps)
+   * - OM link inputs from the CMs (``link``)
+     - 232
+     - -1,349
+   * - IM credit inputs (``credits``)
+     - 47
+     - -1,272
+   * - OM notice inputs (``notices``)
+     - 43
+     - -1,190
+   * - OM fault control inputs (``control``)
+     - 17
+     - -1,483
+   * - CM link inputs (``link_in``)
+     - 16
+     - -1,080
+   * - register inputs of the fault manager
+     - 19
+     - -1,048
+   * - unit register bus inputs (``regs``) of the OMs and IMs
+     - 13
+     - -1,264
+   * - schedule inputs (``sched``) of the CMs and IMs
+     - 13
+     - -1,051
+
+No ingress or egress port is among them in either attempt.
 
 .. list-table:: Gate-level test, ``make pnr-gate``
    :header-rows: 1
@@ -292,12 +389,13 @@ simulation 1.8 minutes and 2.0 GB.
 Not run
 -------
 
-* The top level has neither routing nor hold timing, equivalence check or
-  report check. Its only attempt on this RTL stopped in the clock tree
-  step, and no second attempt was started, because the IM did not route and
-  the fabric pins of the IM and OM must first face the middle of the die.
+* The top level has neither routing nor hold timing after the clock tree,
+  equivalence check or report check. Both attempts stopped in the timing
+  repair of the clock tree step, and no third attempt was made. The clock
+  tree of the second attempt, 169 levels deep with 1,140.8 ps of skew across
+  the die, must also be fixed before the top level can close timing.
 * The equivalence check and report check of the IM were not run, as it has
-  no routed netlist.
+  no routed netlist in either attempt.
 * IM(1) to IM(3), CM(1) to CM(3) and OM(1) to OM(3) are not laid out alone,
   and the CMSD and CRRD-OG builds are not laid out.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
