@@ -81,7 +81,7 @@ Flow
      - ``tools/pnr.mk``
    * - Abstracts of the units for the top level, one per instance name.
      - ``syn/block_views.py``
-   * - Side of the port pins of the IM and OM laid out alone.
+   * - Sides of the port and fabric pins of the IM and OM laid out alone.
      - ``syn/unit_pins.tcl``
    * - Fixed places of the units in the top level, and the ingress and
        egress pins of each module on the die edge beside it.
