@@ -8,7 +8,7 @@ since they differ from CRRD only in the matcher of the input module and the
 open-grant logic of the central module, which ``make synth`` times at full
 size.
 
-The whole 16-port build synthesizes to 1,212,194 cells (``make pnr-gate``),
+The whole 16-port build synthesizes to 1,208,746 cells (``make pnr-gate``),
 far past the 40,000 cells that one layout run can take here, so the layout
 runs unit by unit from one configuration and one constraint file:
 
@@ -377,14 +377,18 @@ No ingress or egress port is among them in either attempt.
      - cells delivered
      - cycles with an unknown control output
      - result
-   * - 1,212,194 cells, 243,833 registers
+   * - 1,208,746 cells, 243,886 registers
      - 9,811
      - 9,480 of 9,480
      - 0
      - passed
 
-Synthesis of the gate-level netlist took 4.2 minutes and 3.8 GB, and its
-simulation 1.8 minutes and 2.0 GB.
+The figures are from the last run, on the RTL with the lost-event register
+of the fault manager, the round-robin resync service and the link receiver
+changes of the design review. An earlier run before those changes gave
+1,212,194 cells and the same result. Synthesis of the gate-level netlist
+took 4.2 minutes and 3.8 GB, and its simulation 1.8 minutes and 2.0 GB, in
+that earlier run.
 
 Not run
 -------
