@@ -36,37 +36,49 @@ Missed targets
        of the ideal-mask model in every row, which the rows check. The
        loss-and-log half of the target passes in every row.
    * - 400 MHz at the slow corner for the full 64-port build
-     - CRRD -6.3 ps, CMSD -6.4 ps, CRRD-OG -6.3 ps by the synthesis layout
-       estimate (-1,587 ps, -1,374 ps and -1,350 ps without buffering of
-       wide nets)
+     - CRRD -6.5 ps on the release RTL, and CMSD -21.6 ps and CRRD-OG
+       -21.6 ps on the RTL before the lost-event register of the fault
+       manager, by the synthesis layout estimate. The best figures of each
+       build are -6.3, -6.4 and -6.3 ps, on earlier RTL.
      - ``make synth-crrd``, ``make synth-cmsd``, ``make synth-crrd_og``
-     - Two attempts for CRRD and CRRD-OG (-23 ps and -34 ps before the
-       changes of the reset tree, the threshold registers and the arbiter)
-       and one complete run for CMSD, whose earlier run was stopped when the
-       machine ran out of memory. Every path inside the input, central and
-       output modules meets. The misses are single top-level wires between
-       kept modules (the accept and sideband of one IM link into a CM, and
-       ``m_axis_tvalid`` of OM(7) at -1.9 to -2.8 ps), which synthesis gives
-       about 42 ps of the cycle and finds to need 44 to 48 ps. Both ends are
-       registered with ample slack. See the synthesis document.
+     - Two attempts per build. The misses of the release RTL are single
+       top-level wires between kept modules: the accept and sideband of one
+       IM link into a CM (-6.5 ps) and ``s_axis_tready`` of an IM to its
+       output ports (-2.1 ps), which synthesis gives about 42 ps of the
+       cycle. Both ends are registered with ample slack, and the CM alone
+       has no path under 939 ps of slack, so the miss lies in how synthesis
+       shares each path's slack between the modules and the wire.
+       Flattening the CMs closed those wires but left misses of up to
+       13.7 ps inside the IMs, and building the kept modules in place needed
+       more than 9.4 GB and was stopped. The event output of the IMs, which
+       missed by 21 ps, is now registered at the fault manager's input.
+       ``make synth-cmsd`` and ``make synth-crrd_og`` were not run on the
+       release RTL. See the synthesis document.
    * - ``make pnr`` on the 16-port build
-     - IM(0), CM(0) and OM(0) each routed with no unrouted net, no router
-       DRC violation, positive setup and hold slack at WC and BC, and
-       equivalence proved. The top level with the units as macros reached
-       -1,289 ps of setup slack after the clock tree step's repair in the
-       first attempt and -3,506 ps after placement in the second.
-     - ``make pnr``, two attempts (the second stopped after placement)
-     - In the first attempt the worst top-level paths were the credit
-       messages from every OM to every IM (about -1.1 ns) and the ingress
-       ports of an IM placed far from the pins. The credit bus now has a
-       register at the IM input, and the units and port pins have fixed
-       places. After placement in the second attempt the worst setup slack
-       at WC was -3,506 ps, on the ingress data between the edge pins and
-       the IM's own pins on its far sides, and -2.2 ns on the notices from
-       every IM to every OM. The IM's pins must face its ingress edge, and
-       the notice bus needs a register stage like the credit bus. The
-       top's routing, hold timing, equivalence and report checks have never
-       run. See the layout document.
+     - CM(0) and OM(0) each routed with no unrouted net, no router DRC
+       violation, positive setup and hold slack at WC and BC, and
+       equivalence proved with no free point. The top level with the units
+       as macros reached -1,483.5 ps of setup slack at WC after placement in
+       the second attempt (-3,545.7 ps in the first), from
+       ``u_fault_manager.resync_index[3]`` to ``control.ctrl[3]`` of OM(0)
+       through 3,139 ps of buffered wire.
+     - ``make pnr``, two attempts
+     - The ingress and egress paths now meet, since the IM's ingress pins
+       face its edge pins and the OM's egress pins face theirs, and the
+       notice buses have a register at the OM input. In both attempts the
+       top level stopped in the timing repair of its clock tree step, which
+       the machine's out-of-memory killer ended (at 14.8 GB and at 7.6 GB,
+       the second while other jobs shared the machine). The clock tree of
+       the second attempt is 169 levels deep with 1,140.8 ps of skew, and
+       the worst endpoints are the OM link inputs, the IM credit inputs,
+       the OM notice and control inputs and the fault manager's register
+       pins, whose unit pins are left to the pin placer. IM(0) did not
+       route with its ingress pins on one side: 900 router DRC violations
+       with unrouted nets in the first attempt, and 930 violations when the
+       router was killed for lack of memory in the second (32% utilization,
+       -348.3 ps setup at WC after global routing). The top level's routing,
+       hold timing, equivalence check and report check, and the IM's
+       equivalence check, have never run. See the layout document.
 
 Failing tests
 -------------
@@ -180,15 +192,6 @@ Weaknesses
   its mask takes effect. A larger burst loses events before the log (at 64
   ports, a burst of bad-CRC discards on every ingress port lost 321 of 384
   events). Each lost event is counted, but it has no log entry.
-* The equivalence checks of the routed input and output modules let the
-  netlist take any value where the RTL reference holds an unknown. In the
-  IM these are 16 unknown defaults in the update logic of registers of the
-  cell buffer and the ingress ports (``rd_active``, ``rd_phantom``,
-  ``wr_active``, ``writing``), which apply only where the register keeps its
-  value. In the
-  OM the link receiver reads ``expect_port[match_source]``, which passes
-  the end of the array at ``N = M = K = 4`` although the selected source
-  is always in range. The check of the CM has no such freedom.
 * No bound on how long a waiting VOQ can go without a regular grant is
   known once phase 2 can be lost. The proved bound counts only matchings in
   which some request of the IM is granted, and restarts when the VOQ itself

@@ -81,6 +81,10 @@ tables below:
    * - current
      - The base RTL with the dispatch notices registered at the OM input and
        ``m_axis_tvalid`` driven from a register (see "Timing changes").
+   * - release
+     - The current RTL with the lost-event counts registered at the fault
+       manager's input, the round-robin resync service and the link
+       receiver changes of the design review.
 
 The runs on the earlier RTL used 4 threads, and the later runs used
 3. All ran on a machine shared with other jobs. Every build has 1,352 macros:
@@ -171,10 +175,27 @@ The runs on the earlier RTL used 4 threads, and the later runs used
      - -1,342 ps
      - 15 min
      - 4.7 GB
+   * - ``make synth-crrd``
+     - release
+     - IM, CM, OM
+     - 5,034,133
+     - 914,978
+     - -6.5 ps
+     - -1,306 ps
+     - 51 min
+     - 4.8 GB
 
 No build passes. The best figure of each is -6.3 ps for CRRD, -6.4 ps for
 CMSD and -6.3 ps for CRRD-OG, all on the earlier RTL with the three modules
-kept. On the current RTL they miss by 20.8 to 21.6 ps.
+kept. On the current RTL they miss by 20.8 to 21.6 ps. On the release RTL,
+whose fault manager registers the lost-event counts of the modules at its
+input, ``make synth-crrd`` misses by 6.5 ps. Its worst paths are again the
+wires of the sideband and accept of link 3 from IM(4) into CM(3), each a
+single buffer that the estimate leaves to layout (-6.5 ps), and
+``s_axis_tready`` of IM(2) to its output ports (-2.1 ps). The event output of
+the IMs is no longer among the worst paths. The 51 minutes of that run were
+spent on a machine loaded several times over. ``make synth-cmsd`` and
+``make synth-crrd_og`` were not run on the release RTL.
 
 Kept modules are built once each, with the times at their ports fixed before
 the top is built. With the three modules kept, the worst paths by the layout
@@ -229,9 +250,8 @@ Two other arrangements were tried:
   monitor miss by up to 12.4 ps in CRRD-OG and 13.7 ps in CMSD. The flow
   therefore keeps all three modules.
 
-A register in the fault manager between the dropped counts of the sources
-and their sum, or on the event buses of the IMs at its inputs, would give
-the event output a whole cycle. Neither is part of the current RTL.
+The release RTL registers the dropped count of every module at the fault
+manager's input, which gives the event output a whole cycle.
 
 The CMs and OMs of ``make synth-cmsd`` come out as those of
 ``make synth-crrd``, since the scheme changes only the IMs.
@@ -494,9 +514,10 @@ per ingress port, 16 beats per egress port).
 Not run
 -------
 
-* No build of the current RTL passes. CRRD-OG and CMSD were each run twice
-  (the first CRRD-OG run stopped) and CRRD once, and the event output of the
-  IMs needs a change of the fault manager (see "Results").
+* No build passes. CRRD-OG and CMSD were each run twice on the current RTL
+  (the first CRRD-OG run stopped), and CRRD once on the current and once on
+  the release RTL. The CMSD and CRRD-OG builds of the release RTL, with the
+  register that removes the miss on the event output, were not run.
 * ``make synth-crrd_og`` was not run on the current RTL with the three
   modules kept, so the current flow has no CRRD-OG figure.
 * ``make synth-units`` was not run again after the pointer sets and the
