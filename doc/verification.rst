@@ -2366,7 +2366,10 @@ inputs under assumptions that keep to the port rules of the unit, and states
 its properties as immediate assertions, which is the form that the proof
 front end reads. Every task has a time limit of 15 minutes, except the
 CMSD and CRRD-OG order tasks, which have 25 minutes because one of them took
-14 minutes on the loaded machine. A failed,
+14 minutes on the loaded machine, and the CRRD order cover task and the
+resynchronization task of the credit pair, which have 25 minutes because
+both passed the 15 minutes when the proofs shared the machine with a
+regression, a layout and a coverage run. A failed,
 undecided or timed-out task fails the target, and so does a cover task that
 leaves a cover statement unreached.
 

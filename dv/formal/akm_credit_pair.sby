@@ -15,11 +15,12 @@ cmsd_prove cmsd prove
 crrd_cover crrd cover
 crrd_og_cover crrd_og cover
 cmsd_cover cmsd cover
-crrd_resync resync resync_bmc
+crrd_resync resync resync_bmc long
 crrd_resync_cover resync resync_cover
 
 [options]
-timeout 900
+~long: timeout 900
+long: timeout 1500
 prove: mode prove
 prove: depth 10
 cover: mode cover

@@ -15,7 +15,7 @@ port0_entry entry port0
 port1_entry entry port1
 port1_cover entry_cover port1
 crrd_order crrd order
-crrd_cover crrd cover
+crrd_cover crrd cover long
 cmsd_order cmsd order long
 og_order og order long
 
