@@ -565,16 +565,10 @@ module tb_faults
       int first;
       first = resyncs[e].slot + 2;
       foreach (dispatches[d]) begin
-        bit covered;
         int slot;
         slot = dispatches[d].slot;
         if (slot < first + 1 || slot > first + 4) continue;
-        case (resyncs[e].scope)
-          AKM_RESYNC_SCOPE_PORT: covered = dispatches[d].port == resyncs[e].index;
-          AKM_RESYNC_SCOPE_OM: covered = dispatches[d].om == resyncs[e].index;
-          default: covered = 1;
-        endcase
-        if (!covered) continue;
+        if (!resync_covers(resyncs[e].scope, resyncs[e].index, dispatches[d].port)) continue;
         frozen_checks++;
         if (slot == first + 1) begin
           if (grant_open.exists(key_of(slot - 1, dispatches[d].im, dispatches[d].link)) &&
@@ -1207,7 +1201,6 @@ module tb_faults
   localparam int FairGiveUpSlots = 80;
   localparam int FairAfterSlots = 16;
   localparam int FairWindowSlots = 7;
-  localparam int FairPairCredits = 8;
 
   function automatic bit resync_covers(int scope, int index, int port);
     if (scope == AKM_RESYNC_SCOPE_PORT) return index == port;
@@ -1354,7 +1347,7 @@ module tb_faults
     for (int im = 0; im < K; im++) begin
       for (int egress = 0; egress < P; egress++) begin
         voq_counter(im, AKM_VOQ_CREDITS, (egress % N) * K + egress / N, value);
-        if (int'(value) != FairPairCredits) begin
+        if (int'(value) != OmCellsPerPair) begin
           short_pairs++;
           tb_fail($sformatf("IM %0d holds %0d credits for port %0d after the drain", im, value,
                             egress));
