@@ -114,10 +114,6 @@ Not built or not run
   ``fault_secded`` passed in Verilator with 8 uncorrectable OM cells and 4
   IM cells. The cause was not found. Whether each exclusion still matches a
   line is checked only at the end of a whole run.
-* The case items of ``class_code`` in the fault manager are excluded from
-  coverage, because Verilator folds a function called with the index of an
-  unrolled loop and counts none of its items. A constant table in its place
-  would remove the exclusion.
 * The 19 ``ci`` rows at ``N = M = K = 8`` (six builds of ``tb_fabric`` and
   ``tb_faults``) are left out of coverage, because their Verilator builds
   would not fit the time of ``make ci``, so logic that only they reach

@@ -1737,10 +1737,6 @@ unreachable, never to reach the target.
      - ``build_module_table`` and ``build_port_table`` fill the constant
        tables ``ModuleOfVoq`` and ``PortOfVoq``, so they run only at
        elaboration.
-   * - ``rtl/ctl/akm_fault_manager.sv`` 87 to 93
-     - ``class_code`` is called only with the index of an unrolled loop.
-       Verilator folds the case of every call, so its items read 0 although
-       the function runs every cycle, whatever the events.
    * - ``rtl/om/akm_credit_return.sv`` 117
      - The default of the resync scope case. The fault manager broadcasts
        only the scopes port, OM and all, because a ``RESYNC_CTRL`` write of
@@ -1785,11 +1781,11 @@ waiting cells in 579 cycles of the run in the simulator and took the two
 other branches of the head slot as well, and the row's Verilator data, built
 alone with the options of ``make coverage``, counted the branch 579 times.
 
-The case items of ``class_code`` in the fault manager cannot be reached by
-any test in Verilator 5.052. On a small model, a function with a case on its
-argument, called in an unrolled loop with the loop index, counted every call
-on its first line and 0 on every case item. A constant table in place of the
-function would remove the exclusion.
+The fault manager takes the event code of each counted class from a
+constant table, ``ClassCode``. It was a function with a case on the class
+index, called with the index of an unrolled loop, and Verilator 5.052
+folded every call and counted none of its case items, although the
+function ran every cycle. The table has no lines of its own to count.
 
 Cover points
 ~~~~~~~~~~~~

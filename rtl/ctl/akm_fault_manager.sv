@@ -82,17 +82,15 @@ module akm_fault_manager
     logic [SlotWidth-1:0]          slot;
   } log_head_t;
 
-  function automatic event_code_e class_code(input int class_index);
-    case (class_index)
-      0: return EvRequestParity;
-      1: return EvGrantParity;
-      2: return EvAcceptParity;
-      3: return EvAcceptMismatch;
-      4: return EvNoticeParity;
-      5: return EvCreditParity;
-      default: return EvNone;
-    endcase
-  endfunction
+  // event code of each counted class
+  localparam event_code_e ClassCode[OverflowClass] = '{
+      EvRequestParity,
+      EvGrantParity,
+      EvAcceptParity,
+      EvAcceptMismatch,
+      EvNoticeParity,
+      EvCreditParity
+  };
 
   logic    [SlotCycleWidth-1:0]                   slot_cycle;
   logic    [     SlotWidth-1:0]                   slot_number;
@@ -209,7 +207,7 @@ module akm_fault_manager
     increment_next = '0;
     for (int class_index = 0; class_index < OverflowClass; class_index++) begin
       for (int source = 0; source < Sources; source++) begin
-        if (arrive[source] && arrive_info[source].code == class_code(class_index)) begin
+        if (arrive[source] && arrive_info[source].code == ClassCode[class_index]) begin
           increment_next[class_index] = increment_next[class_index] + 1'b1;
         end
       end
