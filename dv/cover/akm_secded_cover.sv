@@ -3,7 +3,8 @@ module akm_secded_cover
 #(
     parameter int Readers = 8,
     parameter bit OutputMode = 1'b0,
-    localparam int SbeWidth = $clog2(EccWords + 1)
+    localparam int SbeWidth = $clog2(EccWords + 1),
+    localparam int ReadersWidth = $clog2(Readers + 1)
 ) (
     input logic clk,
     input logic rst,
@@ -20,7 +21,7 @@ module akm_secded_cover
   } ecc_event_e;
 
   ecc_event_e worst_event;
-  logic [$clog2(Readers + 1)-1:0] readers_hit;
+  logic [ReadersWidth-1:0] readers_hit;
 
   // worst event over the readers of the cycle
   always_comb begin
@@ -36,26 +37,32 @@ module akm_secded_cover
     end
   end
 
-  covergroup cg_secded @(posedge clk);
+  covergroup cg_secded with function sample (
+      bit output_mode, ecc_event_e event_kind, logic [ReadersWidth-1:0] readers_count
+  );
     option.per_instance = 0;
 
-    buffer: coverpoint OutputMode iff (!rst && worst_event != EccClean) {
-      bins input_module = {1'b0}; bins output_module = {1'b1};
-    }
+    buffer: coverpoint output_mode {bins input_module = {1'b0}; bins output_module = {1'b1};}
 
-    ecc_event: coverpoint worst_event iff (!rst && worst_event != EccClean) {
+    ecc_event: coverpoint event_kind {
       bins one_word = {EccOneWord};
       bins several_words = {EccSeveralWords};
       bins uncorrected = {EccUncorrected};
     }
 
-    readers: coverpoint readers_hit iff (!rst && worst_event != EccClean) {
-      bins one = {1}; bins several = {[2 : Readers]};
-    }
+    readers: coverpoint readers_count {bins one = {1}; bins several = {[2 : Readers]};}
 
     buffer_x_event: cross buffer, ecc_event;
   endgroup
 
   cg_secded secded_cover = new();
+
+  // the group takes its values as arguments, because the coverage build binds the signals
+  // that a clocked group reads to the first instance of each module specialization
+  always @(posedge clk) begin
+    if (!rst && worst_event != EccClean) begin
+      secded_cover.sample(OutputMode, worst_event, readers_hit);
+    end
+  end
 
 endmodule
