@@ -31,25 +31,30 @@ module akm_matcher_cover
   assign slot_end      = (slot_cycle == SlotCycleWidth'(LastSlotCycle)) && (link_enable != '0);
   assign matched_count = LinkCountWidth'($countones(match_valid));
 
-  covergroup cg_matcher @(posedge clk);
+  covergroup cg_matcher with function sample (
+      int scheme_value,
+      logic [IterationWidth-1:0] iterations_value,
+      logic [QueueCountWidth-1:0] eligible_value,
+      logic [LinkCountWidth-1:0] matched_value
+  );
     option.per_instance = 0;
 
-    scheme: coverpoint Scheme iff (!rst && slot_end) {
+    scheme: coverpoint scheme_value {
       bins crrd = {SchemeCrrd}; bins cmsd = {SchemeCmsd}; bins crrd_og = {SchemeCrrdOg};
     }
 
-    iterations: coverpoint iterations_in_force iff (!rst && slot_end) {
+    iterations: coverpoint iterations_value {
       bins one = {0}; bins two = {1}; bins three = {2}; bins four = {3};
     }
 
-    eligible: coverpoint eligible_count iff (!rst && slot_end) {
+    eligible: coverpoint eligible_value {
       bins none = {0};
       bins one = {1};
       bins up_to_links = {[2 : Links]};
       bins beyond_links = {[Links + 1 : Queues]};
     }
 
-    matched: coverpoint matched_count iff (!rst && slot_end) {
+    matched: coverpoint matched_value {
       bins none = {0}; bins some = {[1 : Links - 1]}; bins all = {Links};
     }
 
@@ -58,5 +63,13 @@ module akm_matcher_cover
   endgroup
 
   cg_matcher matcher_cover = new();
+
+  // the group takes its values as arguments, because the coverage build binds the signals
+  // that a clocked group reads to the first instance of each module specialization
+  always @(posedge clk) begin
+    if (!rst && slot_end) begin
+      matcher_cover.sample(Scheme, iterations_in_force, eligible_count, matched_count);
+    end
+  end
 
 endmodule

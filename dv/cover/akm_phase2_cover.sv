@@ -72,18 +72,23 @@ module akm_phase2_cover
     else open_outcome = OpenSomeTaken;
   end
 
-  covergroup cg_phase2 @(posedge clk);
+  covergroup cg_phase2 with function sample (
+      int scheme_value,
+      logic requested,
+      logic [LinkCountWidth-1:0] request_value,
+      outcome_e outcome_value
+  );
     option.per_instance = 0;
 
-    scheme: coverpoint Scheme iff (!rst && resolve && any_request) {
+    scheme: coverpoint scheme_value iff (requested) {
       bins crrd = {SchemeCrrd}; bins cmsd = {SchemeCmsd}; bins crrd_og = {SchemeCrrdOg};
     }
 
-    requests: coverpoint request_count iff (!rst && resolve) {
+    requests: coverpoint request_value {
       bins none = {0}; bins some = {[1 : Links - 1]}; bins all = {Links};
     }
 
-    outcome: coverpoint request_outcome iff (!rst && resolve && any_request) {
+    outcome: coverpoint outcome_value iff (requested) {
       bins all_granted = {OutcomeAllGranted};
       bins some_lost = {OutcomeSomeLost};
       bins all_lost = {OutcomeAllLost};
@@ -92,10 +97,10 @@ module akm_phase2_cover
     scheme_x_outcome: cross scheme, outcome;
   endgroup
 
-  covergroup cg_open_grant @(posedge clk);
+  covergroup cg_open_grant with function sample (open_e open_value);
     option.per_instance = 0;
 
-    open_grants: coverpoint open_outcome iff (!rst && resolve && Scheme == SchemeCrrdOg) {
+    open_grants: coverpoint open_value {
       bins none = {OpenNone};
       bins all_taken = {OpenAllTaken};
       bins some_unused = {OpenSomeTaken};
@@ -103,18 +108,18 @@ module akm_phase2_cover
     }
   endgroup
 
-  covergroup cg_dropped_match @(posedge clk);
+  covergroup cg_dropped_match with function sample (logic [LinkCountWidth-1:0] dropped_value);
     option.per_instance = 0;
 
-    dropped: coverpoint dropped_count iff (!rst && slot_end && Scheme == SchemeCrrdOg) {
+    dropped: coverpoint dropped_value {
       bins none = {0}; bins one = {1}; bins several = {[2 : Links]};
     }
   endgroup
 
-  covergroup cg_grant_error @(posedge clk);
+  covergroup cg_grant_error with function sample (logic [LinkCountWidth-1:0] error_value);
     option.per_instance = 0;
 
-    grant_errors: coverpoint error_count iff (!rst && grant_check) {
+    grant_errors: coverpoint error_value {
       bins none = {0}; bins one = {1}; bins several = {[2 : Links]};
     }
   endgroup
@@ -123,5 +128,16 @@ module akm_phase2_cover
   cg_open_grant open_grant_cover = new();
   cg_dropped_match dropped_match_cover = new();
   cg_grant_error grant_error_cover = new();
+
+  // the group takes its values as arguments, because the coverage build binds the signals
+  // that a clocked group reads to the first instance of each module specialization
+  always @(posedge clk) begin
+    if (!rst && resolve) begin
+      phase2_cover.sample(Scheme, any_request, request_count, request_outcome);
+      if (Scheme == SchemeCrrdOg) open_grant_cover.sample(open_outcome);
+    end
+    if (!rst && slot_end && Scheme == SchemeCrrdOg) dropped_match_cover.sample(dropped_count);
+    if (!rst && grant_check) grant_error_cover.sample(error_count);
+  end
 
 endmodule
