@@ -97,10 +97,10 @@ module akm_phase2_cover
     scheme_x_outcome: cross scheme, outcome;
   endgroup
 
-  covergroup cg_open_grant with function sample (open_e open_value);
+  covergroup cg_open_grant with function sample (logic open_grant_build, open_e open_value);
     option.per_instance = 0;
 
-    open_grants: coverpoint open_value {
+    open_grants: coverpoint open_value iff (open_grant_build) {
       bins none = {OpenNone};
       bins all_taken = {OpenAllTaken};
       bins some_unused = {OpenSomeTaken};
@@ -108,10 +108,12 @@ module akm_phase2_cover
     }
   endgroup
 
-  covergroup cg_dropped_match with function sample (logic [LinkCountWidth-1:0] dropped_value);
+  covergroup cg_dropped_match with function sample (
+      logic open_grant_build, logic [LinkCountWidth-1:0] dropped_value
+  );
     option.per_instance = 0;
 
-    dropped: coverpoint dropped_value {
+    dropped: coverpoint dropped_value iff (open_grant_build) {
       bins none = {0}; bins one = {1}; bins several = {[2 : Links]};
     }
   endgroup
@@ -129,14 +131,16 @@ module akm_phase2_cover
   cg_dropped_match dropped_match_cover = new();
   cg_grant_error grant_error_cover = new();
 
-  // the group takes its values as arguments, because the coverage build binds the signals
+  // the groups take their values as arguments, because the coverage build binds the signals
   // that a clocked group reads to the first instance of each module specialization
   always @(posedge clk) begin
     if (!rst && resolve) begin
       phase2_cover.sample(Scheme, any_request, request_count, request_outcome);
-      if (Scheme == SchemeCrrdOg) open_grant_cover.sample(open_outcome);
+      // sampled in every build, because the coverage build frees a group whose sample call
+      // folds away and then writes its counters from freed memory
+      open_grant_cover.sample(Scheme == SchemeCrrdOg, open_outcome);
     end
-    if (!rst && slot_end && Scheme == SchemeCrrdOg) dropped_match_cover.sample(dropped_count);
+    if (!rst && slot_end) dropped_match_cover.sample(Scheme == SchemeCrrdOg, dropped_count);
     if (!rst && grant_check) grant_error_cover.sample(error_count);
   end
 
