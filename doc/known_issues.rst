@@ -98,23 +98,17 @@ Failing tests
 Not built or not run
 --------------------
 
-* ``make coverage`` is not part of ``make ci`` and has not completed a whole
-  run. One run on the tree with the notice register, the round-robin resync
-  service and the cleared unknown defaults was stopped after 60 minutes
-  with 8 of its 40 builds made and 43 of its 143 rows run, every one
-  passing in Verilator: all cover rows of ``tb_fabric`` and ``tb_faults``
-  and ``top_registers_cmsd``. Over those rows it counted 98.5% of the lines
-  and 97.8% of the branches of ``rtl/`` and 109 of the 118 cover bins. The
-  worked examples, ``tb_admission``, the model rows, the unit rows and two
-  of the three ``tb_registers`` builds were not run, and the later changes
-  of the link receiver, the resync timeout and the lost-event register of
-  the fault manager were not in that tree. Of the unhit bins, one matcher
-  bin is left to the matcher unit rows, and eight bins of ``cg_secded``
-  (OM buffer, several words, uncorrected) read zero although
-  ``fault_secded`` passed in Verilator with 8 uncorrectable OM cells and 4
-  IM cells. The cause was not found. Whether each exclusion still matches a
-  line is checked only at the end of a whole run.
-* The 19 ``ci`` rows at ``N = M = K = 8`` (six builds of ``tb_fabric`` and
+* ``make coverage`` is not part of ``make ci``, because a whole run takes
+  about seven processor hours. Its one whole run on this tree met the
+  target (99.9% of lines, 99.9% of branches, 118 of 118 bins). The row
+  ``fault_masking_saturation``, which reaches the one reachable line that
+  the run missed, was added after it and measured alone.
+* Nothing in ``make coverage`` detects a covergroup whose sample call
+  folds to a constant in some build. Verilator 5.052 then frees the group
+  and writes its bins from freed memory, which counts as hits. The
+  collectors avoid it by sampling every group in every build, and a run
+  that counted such a group showed counts in the billions.
+* The 26 ``ci`` rows at ``N = M = K = 8`` (builds of ``tb_fabric`` and
   ``tb_faults``) are left out of coverage, because their Verilator builds
   would not fit the time of ``make ci``, so logic that only they reach
   counts as missed.

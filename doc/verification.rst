@@ -1402,28 +1402,29 @@ Files under ``rtl/`` that no ``cover`` row builds are listed with no data.
 Row selection
 ~~~~~~~~~~~~~
 
-Group ``cover`` holds every ``ci`` row at 16 ports or fewer, 143 rows in
+Group ``cover`` holds every ``ci`` row at 16 ports or fewer, 146 rows in
 all: the unit rows, the transaction model rows, the worked examples at
 ``N = M = K = 3``, and the rows of ``tb_fabric``, ``tb_registers``,
-``tb_faults`` and ``tb_admission`` at ``N = M = K = 3`` or 4. They make 40
+``tb_faults`` and ``tb_admission`` at ``N = M = K = 3`` or 4. They make 42
 builds, 15 of them of the whole fabric.
 
-The 19 ``ci`` rows at ``N = M = K = 8`` are not counted. A 16-port row runs
+The 26 ``ci`` rows at ``N = M = K = 8`` are not counted. A 16-port row runs
 about five times longer in the coverage model of Verilator than in the
-simulator, and the 64-port rows whose times are known take 3.5 to 15
-minutes each in the simulator, so in Verilator they alone would outlast the
-rest of ``make ci``. No 64-port model has been built in Verilator. These
-rows run in ``make test`` in the simulator only:
+simulator, and the 64-port rows take 2.5 to 15 minutes each in the
+simulator, so in Verilator they alone would take several hours. No 64-port
+model has been built in Verilator. These rows run in ``make test`` in the
+simulator only:
 
 * ``top_single_8``, ``top_latency_crrd``, ``top_latency_cmsd``,
   ``top_latency_crrd_og``, ``top_stall_8``, ``top_fill``,
   ``top_throughput_crrd``, ``top_throughput_cmsd``,
   ``top_throughput_crrd_og``, ``top_ingress_backpressure``,
-* ``fault_mask_target_software_crrd``, ``_cmsd``, ``_crrd_og``,
-  ``fault_mask_target_auto_crrd``, ``_cmsd``, ``_crrd_og``,
+* the twelve ``fault_mask_target_*`` rows, ``fault_resync_fair``,
   ``fault_mask_count_pending``, ``fault_lost_events_8`` and
   ``fault_cm_failure_log``.
 
+The six ``model_mask_*`` rows run the transaction model alone, with no
+RTL, and are left out with them.
 Logic that only these rows reach counts as missed.
 
 Rows share a build only when their file list, top and parameters are the
@@ -1494,11 +1495,10 @@ The options of the test table map to Verilator as follows.
 Coverage and make ci
 ~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` is not part of ``make ci``. Its builds and runs were
-estimated at about four processor hours (see Run time), which does not fit
-the half hour that ``make ci`` aims at, even beside the other checks at the
-lowest priority, so it runs as a target of its own. Its one run so far covered 8 of the 40 builds and 43 of the 143 rows in
-60 minutes on 4 jobs (see Results).
+``make coverage`` is not part of ``make ci``. A whole run takes about
+seven processor hours, 71 minutes of real time on 8 jobs (see
+Results), which does not fit the half hour that ``make ci`` aims at, so it
+runs as a target of its own.
 
 Testbenches in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1567,157 +1567,39 @@ of ``$urandom`` differs between the two simulators for the same seed, so
 random traffic and its figures differ while the verdict is expected to
 agree.
 
-The APB model fix was also checked in Verilator on a small testbench of the
-APB model alone, where back-to-back indirect reads now give the bus of the
-simulator.
+The bound checkers run in Verilator as in the simulator. The VOQ order
+checker takes the IM link interfaces as a port, because Verilator 5.052
+does not resolve ``link[r]`` by upward name, and the checkers are listed
+once, in ``dv/bind/checkers.f``, which every top-level file list includes.
 
-The bound credit pair checker, the VOQ order checker (which takes the IM
-link interfaces as a port, because Verilator 5.052 does not resolve
-``link[r]`` by upward name) and the rows added with them were then built and
-run in Verilator. The checkers are listed once, in ``dv/bind/checkers.f``,
-which every top-level file list includes. Each build below used the options
-of ``make coverage`` with two compile jobs, and each row ran the built model
-directly with the plusargs and seed of its row. The builds shared 8 cores
-and 23 GB with about ten other Verilator builds. The memory of the machine
-ran out, the first two builds were stopped after 58 minutes, and both were
-finished from their objects, so their times are the sum of the two parts.
-A row of ``tb_fabric`` took 1 to 8 minutes in Verilator, about 22 simulated
-cycles a second under that load.
+``tb_faults`` copies cells (``copy_cells``) by forcing the target CM output
+link from the crossbar output registers that drive the source link.
+Verilator refuses a force of one element of an interface array with the
+value of another element of the same array (``Cannot detect changes on
+expression of complex type 'VlForceVec'``). The registers hold the link's
+value in every cycle, so the copied beats reach the target in the same
+cycles as a copy of the link would. The notice fault takes the inverse of
+the notice parity into a variable before it forces it, because a force with
+its own inverse depends on itself.
 
-.. list-table::
-   :header-rows: 1
-
-   * - build
-     - rows
-     - build time
-   * - ``tb_admission``, ``N = M = K = 3``, ``Scheme = 0``
-     - ``admission_voq_limit``, ``admission_quiet_reset``
-     - 72 minutes
-   * - ``tb_fabric``, ``N = M = K = 4``, ``Scheme = 0``
-     - ``top_single_4``, ``top_reset``, ``top_errors_4``,
-       ``top_uniform_crrd``, ``top_uniform_random_init``,
-       ``top_iterations_crrd``, ``top_ingress_full``, ``top_om_full_crrd``
-     - 81 minutes
-   * - ``tb_registers``, ``N = M = K = 4``, ``Scheme = 0``
-     - ``top_reset_irq``, ``top_registers_crrd``, ``top_reset_crrd``
-     - 36 minutes, with the wait for a free build slot
-
-.. list-table::
-   :header-rows: 1
-
-   * - row
-     - Verilator
-     - simulator
-   * - ``admission_voq_limit``, ``admission_quiet_reset``
-     - pass (840 and 75 cycles)
-     - pass, run again after the file list change (840 and 75 cycles)
-   * - ``top_single_4``
-     - pass (zero-load latency 46 cycles, 144 counters compared without a
-       mismatch)
-     - pass, run again after the file list change
-   * - ``top_reset``
-     - pass (APB read 6 and first ingress beat 5 cycles after ``rst_n``
-       rose)
-     - pass, run again after the file list change
-   * - ``top_errors_4``, ``top_uniform_crrd``, ``top_uniform_random_init``
-     - pass
-     - pass, run again after the file list change
-   * - ``top_iterations_crrd``
-     - pass (1,896 to 2,190 dispatches compared by the model per step of
-       150 slots, without a mismatch)
-     - pass, run again after the file list change
-   * - ``top_ingress_full``
-     - pass (IM 0 holds 1,824 cells against the bound of 1,820, 1,088
-       dropped at the limit, no ingress beat refused, as in the simulator)
-     - pass, run again after the file list change
-   * - ``top_om_full_crrd``
-     - pass (3,005 lane-cycles of OM 1 full during the stall, 3,309 in all)
-     - pass, run again after the file list change
-   * - ``top_registers_crrd``
-     - pass (1,654 register accesses, 675 unmapped and 48 misaligned
-       addresses refused)
-     - pass, run again after the file list change
-   * - ``top_reset_crrd``, ``top_reset_irq``
-     - pass (first free cycle 5 cycles after ``rst_n`` rose after every
-       reset, no transfer during reset)
-     - pass, run again after the file list change
-   * - ``top_control_paths_crrd``
-     - pass
-     - pass (``top_control_paths_cmsd`` and ``top_control_paths_crrd_og``
-       too)
-   * - every row of ``tb_faults`` before the fault model fix
-     - does not build (see below)
-     - pass at ``N = M = K = 4``, and ``fault_lost_events_8``,
-       ``fault_cm_failure_log`` and ``fault_mask_count_pending`` at
-       ``N = M = K = 8``
-   * - the 18 rows of ``tb_faults`` at ``N = M = K = 4`` with
-       ``Scheme = 0`` after the fault model fix
-     - pass
-     - ``fault_c2_unexpected`` pass, the others not run again
-   * - ``fault_og_emptied``, ``fault_r3_og_frozen``,
-       ``fault_secded_crrd_og`` (``Scheme = 2``) after the fault model fix
-     - pass
-     - pass
-
-No verdict differed. The figures in parentheses were the same in the
-simulator, except the counts of the random traffic in
-``top_iterations_crrd`` (1,856 to 2,167 dispatches per step there) and
-``top_om_full_crrd``.
-Two counts that no check uses did: in both
-``tb_admission`` rows the credit pair checker counted 27 more checked cycles
-in Verilator (one cycle of all 27 pairs), and in ``admission_quiet_reset``
-the schedule checker compared 66 link slots in Verilator and 63 in the
-simulator. Both come from the last clock edge of the run. The harness calls
-``$finish`` in the time step of a rising edge. Verilator runs every process
-that the edge triggered before it stops, while the simulator stopped before
-the checkers' processes of that edge ran, so a count taken at the rising
-edge gets one more cycle in Verilator. The schedule checker compares the
-three IMs' link ``r`` in slot cycle ``r``, and ``admission_quiet_reset`` ends
-in one of those cycles, hence three more. The fabric checker counts at the
-falling edge and gave 1,404 pair checks in both simulators, against 1,377
-from the credit pair checker in the simulator. A testbench of a counter at
-the rising edge and a ``$finish`` after the tenth edge counted 10 edges in
-Verilator and 9 in the simulator.
-
-The following rows at 16 ports or fewer have not been run in Verilator,
-because their builds were not made: ``top_uniform_cmsd``, ``top_stall`` and
-``top_iterations_cmsd`` (``Scheme = 1``), ``top_uniform_crrd_og``,
-``top_hotspot``, ``top_iterations_crrd_og`` and ``top_om_full_crrd_og``
-(``Scheme = 2``), ``top_errors_3`` (``N = M = K = 3``), every row of
-``tb_examples``, ``top_registers_cmsd``, ``top_reset_cmsd``,
-``top_registers_crrd_og``, ``top_reset_crrd_og`` and ``admission_clean_log_crrd_og``. The
-rows at 64 ports are not built in Verilator.
-
-``tb_faults`` did not build in Verilator 5.052. To copy cells
-(``copy_cells``), the fault model forced one CM output link with the value
-of another, read through the same interface array. Verilator takes the
-forced array as a combinational loop and refuses the force (``Cannot detect
-changes on expression of complex type 'VlForceVec'``). The copy is now forced
-from the crossbar output registers that drive the source link. They hold the
-link's value in every cycle, so the copied beats reach the target in the
-same cycles as before. The notice fault forced the notice parity with its
-own inverse, so the forced value depended on itself, and it now takes the
-inverse into a variable first. No other force of the model had to change.
-With the options of ``make coverage`` the model at ``N = M = K = 4`` with
-``Scheme = 0`` took about 22 minutes to build under the load of other jobs
-(3.5 minutes of front end and 18 minutes of C++ on two jobs), and with
-``Scheme = 2`` 46 minutes (6 minutes of front end and 40 of C++) under
-heavier load. A row ran in 30 seconds to 10 minutes. The rows at ``N = M = K = 8`` were not built in
-Verilator. Only ``fault_c2_unexpected`` uses the copy, and no row corrupts
-a notice, so of the ``Scheme = 0`` rows only ``fault_c2_unexpected`` was run
-again in the simulator, with the three ``Scheme = 2`` rows.
-
-In the simulator, every row of the four top-level testbenches at
-``N = M = K = 3`` and 4 passed after the source model fix, as did every row
-of the mutant and model testbenches except the three model throughput rows,
-and the rows ``top_single_8``, ``top_latency_crrd``, ``top_latency_cmsd``,
-``top_latency_crrd_og``, ``top_stall_8``, ``top_fill``,
-``fault_lost_events_8``, ``fault_cm_failure_log`` and
-``fault_mask_count_pending``. After the APB model fix, ``top_registers_crrd``,
-``top_reset_crrd``, ``top_reset_irq``, ``top_errors_4``,
-``ex_pointer_access_crrd`` and ``mutant_quiet_reset`` were run again and
-passed. The throughput rows and the mask target rows at ``N = M = K = 8``
-were not run again.
+In the whole run of ``make coverage`` every one of the 145 ``cover`` rows
+passed in Verilator (see Results). The random stream of ``$urandom``
+differs between the two simulators, so the counts of random traffic
+differ, and two counts that no check uses differ for another reason. The
+credit pair checker counts 27 more checked cycles in Verilator in the
+``tb_admission`` rows (one cycle of all 27 pairs), and the schedule
+checker compares 66 link slots in ``admission_quiet_reset`` in Verilator
+against 63 in the simulator. Both come from the last clock edge of the
+run. The harness calls ``$finish`` in the time step of a rising edge.
+Verilator runs every process that the edge triggered before it stops,
+while the simulator stops before the checkers' processes of that edge run,
+so a count taken at the rising edge gets one more cycle in Verilator. The
+schedule checker compares the link ``r`` of the three IMs in slot cycle
+``r``, and ``admission_quiet_reset`` ends in one of those cycles, hence
+three more. The fabric checker counts at the falling edge and gave 1,404
+pair checks in both simulators. A testbench of a counter at the rising
+edge with a ``$finish`` after the tenth edge counted 10 edges in Verilator
+and 9 in the simulator.
 
 Exclusions
 ~~~~~~~~~~
@@ -1773,6 +1655,20 @@ cycles, in under a second in the simulator and 6 seconds in Verilator, where
 it gave all 15 lines and 11 branches of the watchdog. Copies of the watchdog
 whose count wraps, or that report one slot late, failed the test.
 
+The saturation of the CM masking count has a unit test of its own,
+``tb_fault_masking`` (``dv/unit/fault_masking/tb_fault_masking.sv``, row
+``fault_masking_saturation``). It drives ``akm_fault_masking`` with four CMs
+and four OMs, keeps a masking count per CM by the rules of CM masking in
+Faults and recovery, and checks the count read through ``read_cm`` in every
+cycle. After 3,000 cycles of random charges and software masks, CM 2 is
+charged past 65,535 with ``LINK_THRESHOLD`` at 65,535 and
+``AUTO_MASK_LIMIT`` at 0, and charges go on for 600 cycles at the top, where
+every read must return 65,535. An unmask must then clear the saturated
+count. The row runs in about a second in the simulator. It was added after
+the whole run of Results and measured alone, built with the options of
+``make coverage``, where it reached all 105 lines of the file (line 131 606
+times) and 47 of its 49 branches. A copy whose count wraps failed the test.
+
 Two cells waiting in the staging of one ingress port (the branch of
 ``akm_ingress_port`` that keeps the head slot while both wait) need no new
 test. ``top_ingress_backpressure_4`` reaches it at 16 ports. With a counter
@@ -1799,6 +1695,17 @@ their own unit (``buffer.f`` and ``matcher.f``). The bins of a covergroup
 are merged over every instance and every build, so a bin needs one hit in
 any row. The simulator compiles the collectors too, so ``make test`` runs
 them, but only the Verilator data are counted.
+
+Each collector passes its values to ``sample()`` from an ``always`` block
+of its own, under the condition that selects the sample, and no covergroup
+has a clocking event. Verilator 5.052 builds one class for all instances of
+a module specialization, and a clocked group there reads the signals of the
+first instance only, so the collectors of the other IMs, ports and buffers
+would count nothing. Every sample call must also stay reachable in every
+build, because Verilator frees a group whose only sample call folds to a
+constant and then writes its bins from freed memory, which reads as hits
+in the billions. The open-grant and dropped-match groups therefore take
+the build as an argument and qualify their points with it.
 
 .. list-table::
    :header-rows: 1
@@ -1915,236 +1822,70 @@ them, but only the Verilator data are counted.
 Results
 ~~~~~~~
 
-A whole ``make coverage`` has not completed. One run, ``make coverage
-JOBS=4`` at low priority on the landed tree, was stopped after 60 minutes of
-wall-clock time, when the time set aside for it ran out. It had made 8 of
-the 40 builds (the five ``tb_fabric`` builds, both ``tb_faults`` builds and
-``tb_registers`` with ``Scheme = 1``) and run 43 of the 143 rows: every
-``cover`` row of ``tb_fabric`` and ``tb_faults``, and
-``top_registers_cmsd``. Every one of them passed and wrote its data. The
-other ``tb_registers`` builds were compiling. The worked examples,
-``tb_admission``, the model rows and every unit row had not started. The
-five longest top-level compiles took 705 to 2,152 seconds of wall-clock
-time each, on 8 cores shared at a load of 7 to 37, and the longest row
-(``fault_og_emptied``) 599 seconds. Processor time was not recorded,
-because the script writes it at the end.
+One whole ``make coverage JOBS=8`` ran on the present RTL, before the row
+``fault_masking_saturation`` was added, on the 8-core machine with other
+jobs at a lower priority. It made the 41 builds and ran the 145 rows in 71
+minutes of real time, and spent 7.2 hours of processor time (front ends 1.8
+hours, C++ 4.6 hours, runs 0.8 hours). Every build built, every row passed
+and wrote its data, no row is a known failure, and every exclusion matched.
+Every file under ``rtl/`` that a build contains reached at least 98.4% of
+its lines and branches. The files that only connect ports
+(``akm_central_module.sv``, ``akm_matcher_crrd_grant.sv``,
+``akm_fabric.sv``), the packages and the interfaces give no data.
 
-The table gives the figures of the 43 rows, merged and counted by the
-functions of ``dv/coverage/run_coverage.py`` with the exclusions applied.
-Files that only connect ports (``akm_central_module.sv``,
-``akm_matcher_crrd_grant.sv``, ``akm_fabric.sv``), packages and interfaces
-give no data and are left out. Logic that only the rows not run reach
-counts as missed.
+.. list-table:: Whole run (``make coverage``)
+   :header-rows: 1
 
-.. list-table:: Partial run on the landed tree
+   * - figure
+     - target
+     - measured
+   * - lines of ``rtl/``
+     - 90%
+     - 2,291 of 2,293 (99.9%)
+   * - branches of ``rtl/``
+     - 90%
+     - 2,787 of 2,791 (99.9%)
+   * - cover bins
+     - every bin hit or excluded
+     - 118 of 118 hit, none excluded
+
+The lines and branches not reached are these:
+
+.. list-table::
    :header-rows: 1
 
    * - file
      - lines
      - branches
-   * - ``akm_central_arbiter.sv``
-     - 183 of 185 (98.9%)
-     - 214 of 222 (96.4%)
-   * - ``akm_crossbar.sv``
-     - 24 of 24 (100%)
-     - 33 of 33 (100%)
-   * - ``akm_cell_buffer.sv``
-     - 145 of 145 (100%)
-     - 185 of 185 (100%)
-   * - ``akm_cell_buffer_free_list.sv``
-     - 28 of 28 (100%)
-     - 37 of 37 (100%)
-   * - ``akm_cell_buffer_lists.sv``
-     - 36 of 36 (100%)
-     - 44 of 44 (100%)
-   * - ``akm_cell_buffer_monitor.sv``
-     - 130 of 143 (90.9%)
-     - 144 of 157 (91.7%)
-   * - ``akm_cell_buffer_read_stage.sv``
-     - 28 of 28 (100%)
-     - 36 of 36 (100%)
-   * - ``akm_port_counters.sv``
-     - 25 of 25 (100%)
-     - 32 of 32 (100%)
-   * - ``akm_reg_fanout.sv``
-     - 2 of 2 (100%)
-     - 2 of 2 (100%)
-   * - ``akm_regfile.sv``
-     - 21 of 21 (100%)
-     - 24 of 24 (100%)
-   * - ``akm_reset_stage.sv``
-     - 3 of 3 (100%)
-     - 4 of 4 (100%)
-   * - ``akm_reset_sync.sv``
-     - 3 of 3 (100%)
-     - 4 of 4 (100%)
-   * - ``akm_rr_arbiter.sv``
-     - 14 of 14 (100%)
-     - 15 of 15 (100%)
-   * - ``akm_secded_dec.sv``
-     - 11 of 11 (100%)
-     - 11 of 11 (100%)
-   * - ``akm_secded_enc.sv``
-     - 4 of 4 (100%)
-     - 4 of 4 (100%)
-   * - ``akm_slot_timer.sv``
-     - 7 of 7 (100%)
-     - 9 of 9 (100%)
-   * - ``akm_sram_sp.sv``
-     - 10 of 10 (100%)
-     - 14 of 14 (100%)
-   * - ``akm_csr.sv``
-     - 147 of 147 (100%)
-     - 178 of 178 (100%)
-   * - ``akm_event_merge.sv``
-     - 54 of 54 (100%)
-     - 64 of 64 (100%)
-   * - ``akm_fault_manager.sv``
-     - 176 of 176 (100%)
-     - 221 of 224 (98.7%)
+     - not reached
    * - ``akm_fault_masking.sv``
-     - 104 of 105 (99.0%)
-     - 121 of 123 (98.4%)
-   * - ``akm_dispatch_matcher.sv``
-     - 31 of 31 (100%)
-     - 35 of 35 (100%)
+     - 104 of 105
+     - 121 of 123
+     - The saturation of a CM's masking count (line 131 and the two
+       branches of lines 130 and 131), which ``fault_masking_saturation``
+       reaches (see Holes reached by tests). That row was not in the run.
    * - ``akm_ingress_port.sv``
-     - 137 of 138 (99.3%)
-     - 176 of 178 (98.9%)
-   * - ``akm_input_module.sv``
-     - 24 of 24 (100%)
-     - 28 of 28 (100%)
-   * - ``akm_matcher_cmsd_grant.sv``
-     - 14 of 14 (100%)
-     - 15 of 15 (100%)
-   * - ``akm_matcher_pointers.sv``
-     - 122 of 135 (90.4%)
-     - 142 of 169 (84.0%)
-   * - ``akm_voq_event_class.sv``
-     - 36 of 36 (100%)
-     - 42 of 42 (100%)
-   * - ``akm_voq_events.sv``
-     - 34 of 39 (87.2%)
-     - 37 of 42 (88.1%)
-   * - ``akm_voq_manager.sv``
-     - 137 of 137 (100%)
-     - 162 of 162 (100%)
-   * - ``akm_voq_open_grant.sv``
-     - 74 of 74 (100%)
-     - 86 of 86 (100%)
-   * - ``akm_voq_phase2.sv``
-     - 106 of 106 (100%)
-     - 139 of 139 (100%)
-   * - ``akm_voq_resync.sv``
-     - 50 of 50 (100%)
-     - 61 of 61 (100%)
-   * - ``akm_voq_watchdog.sv``
-     - 15 of 15 (100%)
-     - 18 of 20 (90.0%)
-   * - ``akm_credit_return.sv``
-     - 105 of 105 (100%)
-     - 128 of 128 (100%)
-   * - ``akm_egress_port.sv``
-     - 56 of 56 (100%)
-     - 73 of 73 (100%)
-   * - ``akm_link_receiver.sv``
-     - 146 of 146 (100%)
-     - 172 of 172 (100%)
-   * - ``akm_output_module.sv``
-     - 9 of 9 (100%)
-     - 10 of 10 (100%)
-   * - total
-     - 2,251 of 2,286 (98.5%)
-     - 2,720 of 2,782 (97.8%)
+     - 137 of 138
+     - 176 of 178
+     - The loss of a VOQ limit event to a full event queue (line 414 and
+       the branches of lines 413 and 414). It cannot happen. The queue of
+       two entries gives one up in every cycle before the pushes, so a
+       limit event finds it full only when a check failure is pushed in
+       the same cycle and the queue held two entries at its start. That
+       needs two check failures with a limit drop in every cycle between
+       them. A port checks one cell in 8 cycles at the most, and limit
+       drops in consecutive cycles can only come from the two cells
+       waiting in staging and the cell in check, so at most three follow
+       each other.
 
-The missed lines of ``akm_voq_events.sv`` are the record of the watchdog
-event, which ``top_control_paths_*`` reach (not run). The misses of
-``akm_matcher_pointers.sv`` and ``akm_cell_buffer_monitor.sv`` are
-pointer access and fault paths that the unit rows drive (not run), and the
-two watchdog branches are the saturation and the report, which
-``voq_watchdog_saturation`` reaches (not run here, 100% alone).
-
-109 of the 118 bins were hit. Every bin of ``cg_phase2``,
-``cg_open_grant``, ``cg_dropped_match``, ``cg_grant_error``, ``cg_mask``,
-``cg_auto_mask``, ``cg_resync``, ``cg_resync_race``, ``cg_egress``,
-``cg_stall_length`` and ``cg_ingress`` was hit. The nine bins not hit are
-``cg_matcher.iterations_x_matched.three_x_none``, which the matcher unit
-rows hit, and eight bins of ``cg_secded``: ``buffer.output_module``,
-``ecc_event.several_words`` and ``ecc_event.uncorrected``, and every
-``buffer_x_event`` pair but ``input_module_x_one_word``. The buffer unit
-rows hit all 13 bins in an earlier run. ``fault_secded`` corrupts OM words
-and double-bit words in both buffer kinds, and its run passed in Verilator
-(8 uncorrectable cells in OM 1 and 4 in IM 2, as expected), yet the
-collector bound into the cell buffer counted no OM event and no
-uncorrected word there. The cause has not been found.
-
-The unit rows were measured alone: the 37 ``ci`` rows of the cell buffer
-testbench and the 30 of the dispatch matcher testbench, built by the script
-of ``make coverage`` from a table of these rows only, with the options
-above, and merged and counted by its functions. Every one of the 67 rows
-passed. The SECDED cross was not yet in these builds. It was measured
-afterwards on its own, from new builds of the two buffer kinds running
-``buffer_im_sbe``, ``buffer_im_dbe``, ``buffer_om_sbe`` and
-``buffer_om_dbe``, which hit all 13 bins of ``cg_secded``.
-
-.. list-table:: Cell buffer and dispatch matcher rows
-   :header-rows: 1
-
-   * - file
-     - lines
-     - branches
-   * - ``akm_cell_buffer.sv``
-     - 144 of 144 (100%)
-     - 78 of 78 (100%)
-   * - ``akm_cell_buffer_free_list.sv``
-     - 28 of 28 (100%)
-     - 37 of 37 (100%)
-   * - ``akm_cell_buffer_lists.sv``
-     - 36 of 36 (100%)
-     - 44 of 44 (100%)
-   * - ``akm_cell_buffer_monitor.sv``
-     - 143 of 143 (100%)
-     - 151 of 157 (96.2%)
-   * - ``akm_cell_buffer_read_stage.sv``
-     - 28 of 28 (100%)
-     - 36 of 36 (100%)
-   * - ``akm_regfile.sv``
-     - 21 of 21 (100%)
-     - 23 of 23 (100%)
-   * - ``akm_rr_arbiter.sv``
-     - 14 of 14 (100%)
-     - 15 of 15 (100%)
-   * - ``akm_secded_dec.sv``
-     - 11 of 11 (100%)
-     - 3 of 3 (100%)
-   * - ``akm_secded_enc.sv``
-     - 4 of 4 (100%)
-     - 1 of 1 (100%)
-   * - ``akm_slot_timer.sv``
-     - 7 of 7 (100%)
-     - 9 of 9 (100%)
-   * - ``akm_sram_sp.sv``
-     - 7 of 7 (100%)
-     - 9 of 9 (100%)
-   * - ``akm_dispatch_matcher.sv``
-     - 31 of 31 (100%)
-     - 35 of 35 (100%)
-   * - ``akm_matcher_cmsd_grant.sv``
-     - 14 of 14 (100%)
-     - 15 of 15 (100%)
-   * - ``akm_matcher_pointers.sv``
-     - 135 of 135 (100%)
-     - 169 of 169 (100%)
-   * - total
-     - 623 of 623 (100%)
-     - 625 of 631 (99.0%)
-
-The six missed branches of ``akm_cell_buffer_monitor.sv`` are parts of the
-event records of a double allocation, a double free, a conservation fault
-and an empty read, whose lines were all reached. ``akm_matcher_crrd_grant.sv``
-gives no data because it only connects ports to an arbiter instance. All 38
-bins of ``cg_matcher`` and all 13 of ``cg_secded`` were hit.
-The other cover groups sit in the top level and were not measured.
+Every bin of the thirteen cover groups was hit: ``cg_matcher`` 38,
+``cg_phase2`` 18, ``cg_secded`` 13, ``cg_egress`` 11, ``cg_resync`` 9,
+``cg_mask`` 8, ``cg_stall_length`` 4, ``cg_open_grant`` 4,
+``cg_dropped_match`` 3, ``cg_grant_error`` 3, ``cg_resync_race`` 3,
+``cg_auto_mask`` 2 and ``cg_ingress`` 2. The smallest counts are
+``cg_auto_mask.threshold_only`` (1, from ``fault_r4_two_cms``),
+``cg_mask.source.both`` (1, from ``fault_mask_sources``) and
+``cg_resync.by_timeout`` (1, from ``fault_resync_parity``).
 
 Run time
 ~~~~~~~~
@@ -2206,87 +1947,21 @@ rows take about 3.9 processor hours at ``-O0`` and about 3.4 with ``-O1`` on
 the three builds of four rows or more, and the front ends about a quarter
 of an hour more.
 
-A complete ``make coverage`` over group ``cover`` has not been run, and
-neither has ``make ci`` with coverage beside the other checks, so their
-times are not known. At about four processor hours, coverage needs about
-half an hour of all 8 cores, so ``make ci`` is expected to end well after
-its other checks and may come close to an hour. The times of each build and its rows are written to
-``build/coverage/times.txt`` by every run.
+The whole run of Results took 7.2 processor hours, more than this
+estimate, because the unit and worked-example builds cost more than
+assumed. The largest C++ file, the testbench process of a dispatch matcher
+build (23 MB), took about 35 minutes to compile at ``-O1`` on one core and
+was the last to finish. The times of each build and its rows are written
+to ``build/coverage/times.txt`` by every run.
 
-First top-level bins
-~~~~~~~~~~~~~~~~~~~~
-
-Each unit build took 2.5 to 11.5 minutes on one thread of the shared
-machine under the load of other jobs, and the 67 rows took about 15 minutes
-on one job. One build of the 16-port top-level testbench was stopped unfinished after
-22 minutes of C++ compilation on one thread. Two later builds of it at
-``N = M = K = 4`` (``Scheme = 0`` and 2, with two compile jobs each) were
-killed by signal 9 after 57 minutes, in the compilation of their two grouped
-C++ files while the machine was short of memory. A build at
-``N = M = K = 4`` with ``Scheme = 2`` and its C++ grouped into 16 files
-(``--output-groups 16``) then finished in 27.6 minutes, and four rows ran on
-it, each passing and writing its data: ``top_uniform_crrd_og`` (4.5
-minutes), ``top_iterations_crrd_og`` (4.0), ``top_hotspot`` (3.1) and
-``top_om_full_crrd_og`` (2.1). These are the only top-level rows counted so
-far. Their merged bins are given below, without the unit rows.
-
-.. list-table:: Bins of four CRRD-OG rows at 16 ports
-   :header-rows: 1
-
-   * - group
-     - bins hit
-     - bins not hit
-   * - ``cg_matcher``
-     - 26 of 38
-     - ``scheme.crrd``, ``scheme.cmsd``, their eight pairs in
-       ``scheme_x_iterations``, and ``iterations_x_matched`` ``one_x_none``
-       and ``three_x_none``, all hit by the unit rows
-   * - ``cg_phase2``
-     - 10 of 18
-     - ``scheme.crrd``, ``scheme.cmsd`` and their six pairs in
-       ``scheme_x_outcome``
-   * - ``cg_open_grant``
-     - 4 of 4
-     -
-   * - ``cg_dropped_match``
-     - 3 of 3
-     -
-   * - ``cg_grant_error``
-     - 1 of 3
-     - ``one``, ``several``
-   * - ``cg_egress``
-     - 11 of 11
-     -
-   * - ``cg_stall_length``
-     - 4 of 4
-     - (``several_slots`` and ``many_slots`` only in ``top_om_full_crrd_og``)
-   * - ``cg_ingress``
-     - 1 of 2
-     - ``refused``
-   * - ``cg_resync``
-     - 1 of 9
-     - every bin but ``frozen.none``
-   * - ``cg_mask``, ``cg_auto_mask``, ``cg_resync_race``, ``cg_secded``
-     - 0 of 26
-     - all
-
-``top_uniform_crrd_og`` alone hit all four bins of ``cg_open_grant``, all
-three of ``cg_dropped_match`` and all six pairs of ``stalled_x_moving``
-(2,335 open grants, 1,258 taken, 829 dropped matches by its schedule
-checker). ``top_hotspot`` missed only ``dropped.several`` of these.
-The bins not hit are the ones expected from rows not yet run in Verilator:
-the CRRD and CMSD builds, ``top_ingress_backpressure_4``, and the fault
-rows, whose testbench does not build there yet.
-
-Cover points
-~~~~~~~~~~~~
+Rows behind the cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The test plan's cover points and the ``ci`` rows of ``dv/tests.txt`` that
 drive them are listed below. The rows were matched to the cover points from
-their stimulus, not from counted bins, since no top-level row has written
-Verilator data yet. Where a count is given, it was read from the summary of
-the schedule checker or the testbench in a simulator run of that row with its
-own seed.
+their stimulus, and the whole run then counted every bin hit. Where a count
+is given, it was read from the summary of the schedule checker or the
+testbench in a simulator run of that row with its own seed.
 
 .. list-table::
    :header-rows: 1
