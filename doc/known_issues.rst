@@ -162,6 +162,21 @@ Not built or not run
 Weaknesses
 ----------
 
+* A write of 1 to a ``CM_MASK_AUTO`` bit clears it one cycle after the
+  write completes, so a read in the next bus transfer still returns the
+  bit, while the register reference says that a write takes effect at the
+  end of its access cycle. A black-box test written against the reference
+  fails on it. It is not in the table of this tree, and neither the
+  register block nor the reference has been changed.
+* A ``RESYNC_CTRL`` write that names no port (scope 3, or an index past the
+  fabric) completes with OKAY and starts nothing, while an out-of-range
+  pointer write completes with ``PSLVERR``, so software cannot tell that the
+  request was ignored.
+* The round-robin arbiter checker (``dv/bind/akm_rr_arbiter_checker.sv``) is
+  named in no file list, so it has not run in any test.
+* The file list of ``tb_admission`` does not take the cover collectors, so
+  its rows add no cover-point hits (their line and branch data are
+  counted).
 * The longest waits of resynchronization requests (faults description,
   Service order) are derived by reasoning and asserted by the fault manager
   checker. No formal task contains the fault manager, and no test makes an

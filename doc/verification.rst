@@ -2442,10 +2442,11 @@ occur: in its own trace the carry-chain reference grants two bits (request
 each proved the same task, so that task runs on bitwuzla.
 
 Each property also has a concurrent form that runs in simulation.
-``akm_rr_arbiter_checker`` (``dv/bind``) binds itself to every
-``akm_rr_arbiter`` and asserts the five arbiter properties. The arbiter has
-no clock, so the checker samples on every change of its inputs or grant and
-checks the values that had settled before the change.
+``akm_rr_arbiter_checker`` (``dv/bind``) is written to bind itself to
+every ``akm_rr_arbiter`` and assert the five arbiter properties. The
+arbiter has no clock, so the checker samples on every change of its inputs
+or grant and checks the values that had settled before the change. No file
+list names it yet, so it has not run in any test (see the known issues).
 ``akm_cell_buffer_checker`` asserts conservation, FIFO order and the
 returned tag against its own queue model, that every owned cell is queued or
 in transfer on exactly one reader and is allocated only while free and freed
