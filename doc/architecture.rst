@@ -125,7 +125,7 @@ Cell path timing
    * - a+5
      - OM link register, and the OM bank write of beat 0 in the same cycle
        (``ImToOmLatency``, writer phase ``(r + 5) mod 8``)
-   * - e >= a+7
+   * - e >= a+6
      - egress reader of OP(j,h) (phase ``h``) reads beat 0
    * - e+2
      - corrected beat in the OM buffer read register

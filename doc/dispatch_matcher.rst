@@ -318,10 +318,11 @@ The matcher is drained in a cycle when ``control.ctrl.sched_enable`` is 0 in
 that cycle, in every earlier cycle of the current slot, and in every cycle of
 the two complete slots before it. Slot 0 after reset never counts as one of
 the two. The register block changes the enable only at slot boundaries, and
-then this is the same condition as its STATUS.DRAINED, with one exception:
-in cycle 0 of the slot in which the enable returns to 1, the matcher already
-refuses writes while STATUS.DRAINED still reads 1 for that cycle. A write
-taken there would land between the grant steps of a running phase 1.
+then this is the same condition as its STATUS.DRAINED. A STATUS read that
+completes in cycle 0 of the slot in which the enable returns to 1 still
+returns 1, because the register block samples it in the setup cycle, while
+the matcher already refuses writes in that cycle. A write taken there would
+land between the grant steps of a running phase 1.
 
 The drain rule guarantees that no ``grant_ok`` is pending: the last matching
 made before the disable has its phase 2 and its pointer update in the first

@@ -262,7 +262,9 @@ detection and passes the module's event merge in one more cycle. For a
 detection in cycle ``c`` the request is held pending in the fault manager from
 cycle ``c + 3`` until a broadcast covers it, and that broadcast is in cycle
 ``c + 4`` unless it waits for a busy port or for other requests (see Service
-order). Slot ``t`` is the slot of the broadcast cycle.
+order). A write of ``RESYNC_CTRL`` whose access completes in cycle ``w`` is
+pending from cycle ``w + 2`` and is broadcast in cycle ``w + 3`` unless it
+waits in the same way. Slot ``t`` is the slot of the broadcast cycle.
 
 .. list-table::
    :header-rows: 1

@@ -178,9 +178,12 @@ project decisions:
   matching after the scheduler is enabled, so pointers that must take effect
   at once are written to both sets.
 * In CRRD-OG the open grants of a slot take priority over the phase 1 that
-  runs in the same slot. A phase-1 match whose VOQ has no uncommitted cell or
-  no credit left after the open grants is dropped, and its link sends no
-  request. An open grant is taken only by a cell counted in the slot sample.
+  runs in the same slot. Open grants count the uncommitted cells and credits
+  of the slot sample, plus one of each for a request of the same VOQ lost in
+  that phase 2, and never a cell admitted after the sample. An open grant is
+  taken only by a VOQ with a cell and a credit so counted, and a phase-1
+  match of a VOQ that took an open grant is dropped, with no request sent,
+  when either count was 1.
 * A VOQ moves at most one cell per data slot.
 
 Each pair of IM ``i`` and egress port ``p`` owns 8 cells of the OM. A credit

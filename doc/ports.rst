@@ -101,7 +101,7 @@ the comparison and all other checks are decided in cycle ``c+1``. A cell is
 discarded for the first of these reasons that applies, and counted once:
 
 #. framing,
-#. header parity (the XOR of bytes 0 to 15 is not 0),
+#. header parity (the XOR of the 128 bits of bytes 0 to 15 is 1),
 #. CRC,
 #. destination (byte 0 bits 7:6 not zero, ``j >= K`` or ``h >= N``).
 
@@ -206,10 +206,13 @@ Egress port
 The port has a 16-beat FIFO and an output register that drives ``m_axis``.
 In every cycle with slot cycle ``h`` it requests its queue when the FIFO
 count plus the beats in flight (granted, not yet arrived) plus 8 is at most
-16. A granted read in cycle ``a`` delivers beats in cycles ``a+2`` to
-``a+9``. A beat that arrives while the FIFO is empty and the output register
-is empty or being taken goes straight into the output register, so beat 0
-of a cell is on ``m_axis_tdata`` in cycle ``a+3``. Egress is cut-through.
+16. Both counts are those held at the start of the cycle, so the FIFO count
+leaves out the output register, and a beat that arrives in that cycle is
+still in flight. A granted read in cycle ``a`` delivers beats in cycles
+``a+2`` to ``a+9``. A beat that arrives while the FIFO is empty and the
+output register is empty or being taken goes straight into the output
+register, so beat 0 of a cell is on ``m_axis_tdata`` in cycle ``a+3``.
+Egress is cut-through.
 ``m_axis_tvalid`` is low during reset, and the output holds its beat until
 ``m_axis_tready``.
 

@@ -28,7 +28,8 @@ unit answers.
    * - write of a read-only register (RO)
      - OKAY and no effect.
    * - any address not listed, or ``paddr[1:0]`` not zero
-     - PSLVERR, read data zero, no effect.
+     - PSLVERR in the first access cycle (no wait states), read data zero, no
+       effect.
    * - transfer during reset
      - PREADY stays low and nothing is accepted. A transfer whose setup phase
        fell into reset is served from its access phase with one wait state.
@@ -274,8 +275,9 @@ CTRL.ENABLE to 1 clears the drained state from the first cycle of the next
 slot.
 
 A pointer write (spaces 6 and 7) while the scheduler is not drained is refused.
-The pointer keeps its value and the IND_DATA write ends with PSLVERR. A
-pointer read is always allowed.
+The unit decides by STATUS.DRAINED in the second access cycle of the IND_DATA
+write, the cycle after it receives the request. A refused write leaves the
+pointer unchanged and ends with PSLVERR. A pointer read is always allowed.
 
 Every arbiter pointer exists twice, as set 0 and set 1, and ``address[11]``
 of spaces 6 and 7 selects the set. Matching ``s`` (phase 1 in slot ``s``)
@@ -460,5 +462,7 @@ writing LOG_POP, so a log can be read completely and then released.
 The slot stamp is the slot in which the unit detected the event, and for
 ``EvCmMaskAuto`` and ``EvCmThreshold`` the slot of the fault manager's
 decision. An entry at or beyond LOG_COUNT reads as zero. A pop and a new event in the
-same cycle are both applied. The event codes, locations and details are listed
-in the control description.
+same cycle are both applied. The event codes are those of the C register
+header. The location and detail of each event are given with the event in
+the ports, cell buffer, central module, VOQ manager and fault descriptions.
+Code 0x21 (``AKM_EV_RESYNC_START``) is never logged.
