@@ -20,14 +20,20 @@ Missed targets
    * - With a CM masked under 80% load, throughput settles to 7/8 of
        capacity within 16 slots, read as in the faults description
        (Throughput after a mask).
-     - Over slots ``S+16`` to ``S+79`` at 80% load: CRRD 76.07% (software
-       mask) and 75.85% (automatic mask), CMSD 75.10% and 74.73%, CRRD-OG
-       78.08% and 78.15%, against bounds of 79.00% and 79.05%. The
-       ideal-mask model of the same rows gives 76.54% and 76.51%, 74.15% and
-       73.88%, 77.78% and 78.17%. The full-load half is met in every build
-       and mask.
-     - ``make test``, rows ``fault_mask_target_80_*`` (fabric and ideal-mask
-       model) and ``model_mask_80_*`` (the model alone over 20 seeds)
+     - Over slots ``S+16`` to ``S+79`` at 80% load, the mean over 20 seeds
+       (lowest to highest seed) of the transaction model with the fabric's
+       mask rule is 74.02% (70.56% to 77.29%) for CRRD, 75.25% (73.39% to
+       77.29%) for CMSD and 77.34% (76.46% to 78.52%) for CRRD-OG, and after
+       a CM failure 73.48% (70.48% to 76.39%), 75.07% (73.27% to 77.03%) and
+       77.16% (76.44% to 78.27%), against bounds of 78.03% to 80.27%. The
+       RTL rows run one window of seed 1: CRRD 76.07% (software mask) and
+       75.85% (automatic mask), CMSD 75.10% and 74.73%, CRRD-OG 78.08% and
+       78.15%, against bounds of 79.00% and 79.05%, and lie -0.66 to +0.95
+       points from the ideal-mask model of the same window. The full-load
+       half is met in every build and mask.
+     - ``make test``, rows ``model_mask_80_*`` (the model alone over 20
+       seeds) and ``fault_mask_target_80_*`` (RTL and ideal-mask model, seed
+       1)
      - The schemes' own transient. The ideal-mask model, which loses no
        cell and freezes nothing, misses the bound in every row and in 20 of
        20 seeds of each scheme. With one CM masked, 80% offered is 91% of

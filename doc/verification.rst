@@ -3362,6 +3362,32 @@ standard deviation in parentheses. The failed CM lost 44 to 55 cells per
 seed. The window before the mask ends where the failure starts, in all
 three models.
 
+At 80% load one window spreads widely from seed to seed. The figures of
+the 80% rows are given below with their lowest and highest seed.
+
+.. list-table:: ``tb_model_mask`` at 80% load, mean over 20 seeds with the lowest and highest seed
+   :header-rows: 1
+
+   * - row
+     - ideal mask
+     - fabric rule
+     - failed CM
+   * - ``model_mask_80_crrd``
+     - 74.00% (71.09% to 77.05%)
+     - 74.02% (70.56% to 77.29%)
+     - 73.48% (70.48% to 76.39%)
+   * - ``model_mask_80_cmsd``
+     - 75.36% (74.10% to 77.42%)
+     - 75.25% (73.39% to 77.29%)
+     - 75.07% (73.27% to 77.03%)
+   * - ``model_mask_80_crrd_og``
+     - 77.40% (76.39% to 78.05%)
+     - 77.34% (76.46% to 78.52%)
+     - 77.16% (76.44% to 78.27%)
+
+Over the seeds the bound, one point below the load offered in the window,
+lies between 78.03% and 80.27% of slot capacity.
+
 The fabric's own mask rule costs nothing that the seeds can resolve. A
 failed CM costs 0.2 to 0.5 points at 80% load and about 0.8 to 0.9 points at
 full load. At full load the first window after the mask still drains the OM
