@@ -193,6 +193,9 @@ Weaknesses
 * A resynchronization timeout can follow a delayed restart of the same
   port. The IM now clears the timeout count when it sees a change that
   covers the port, but no test reaches that race.
+* The cell buffers of IM ``i`` and OM ``i`` log their events with the same
+  codes and the same location ``i``, so an error log entry does not tell
+  which of the two buffers raised it.
 * A cell with a wrong source in its sideband, from an IM whose notice had
   bad parity in that slot, is still charged to its CM as a sideband fault.
 * One point of tolerance does not cover the sampling spread of a single
