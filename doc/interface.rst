@@ -255,7 +255,7 @@ until the addressed unit answers. ``pstrb`` and ``pprot`` are ignored, so
 every write is a whole-word write, and an access to an unmapped address
 completes with ``PSLVERR``. The register map, every field, the indirect spaces
 (counters, error log, link error counts and arbiter pointers) and the outcome
-of every kind of access are given in the register reference (``registers.rst``),
+of every kind of access are given in the register reference (Registers),
 which is part of this specification. The C header ``sw/akm_regs.h`` gives the
 same addresses and fields, and the testbenches take their addresses from it.
 
