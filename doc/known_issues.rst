@@ -96,10 +96,14 @@ Failing tests
      - what fails
    * - ``fault_mask_target_80_software_crrd``, ``_cmsd``, ``_crrd_og``,
        ``fault_mask_target_80_auto_crrd``, ``_cmsd``, ``_crrd_og``
-     - The 80% bound of the mask target above. Every other check of the
-       runs passes, the comparison with the ideal-mask model included.
+     - The 80% bound of the mask target above, the check tagged
+       ``mask_throughput``. Every other check of the runs passes, the
+       comparison with the ideal-mask model included, and the regression
+       fails a run in which any of them fails.
    * - ``model_mask_80_crrd``, ``_cmsd``, ``_crrd_og``
-     - The ideal-mask model alone misses the 80% bound of the mask target.
+     - The ideal-mask model alone misses the 80% bound of the mask target,
+       reported under the same tag. The check that the models dispatch alike
+       up to the boundary passes.
 
 Not built or not run
 --------------------

@@ -510,6 +510,20 @@ ends a hung test with ``TEST FAILED``. The harness prints the verdict line and
 runs the watchdog for every testbench that places it, each with its own default
 test and cycle limit.
 
+Every row of the regression table (``dv/tests.txt``) has an expectation. A
+``pass`` row passes when the simulator exits with status 0 and the log holds a
+pass line and no error line. A row of the known issues is marked
+``known-failure:TAG``, and its failing check reports the failure on an
+``$error`` line that carries ``[TAG]``. ``dv/run_tests.py`` counts such a row
+as the known failure only when the run ended with one ``TEST FAILED`` line
+that gives an error count, every error line of the log carries ``[TAG]``, and
+their number equals that count. Any other outcome fails the regression, with
+its reason printed beside the row: an error line without the tag (a check of
+the testbench, a bound checker assertion, a scoreboard or schedule mismatch,
+``$fatal``), an error counted without its own line, the cycle watchdog, the
+row limit, a crash, or sources that do not build. A known-failure row that
+passes also fails the regression until the known issues are updated.
+
 The models and the scoreboard sample the fabric at the falling clock edge and
 drive it after the rising edge, with nonblocking assignments. The values seen
 are those of the cycle that ends at the next rising edge, in any simulator.
@@ -3534,6 +3548,37 @@ The other half of the target passes in every row. The software mask loses
 no cell. The automatic mask is decided at the boundary predicted from the
 lost cells, and the 40 to 48 cells lost on the failed CM each have their
 own ``EvLinkLost`` entry.
+
+The 80% rows and the ``model_mask_80_*`` rows are marked
+``known-failure:mask_throughput`` in the test table, which is the tag of the
+bound check, so the regression takes their failure as known only when the
+bound is the one check that failed (see Top-level testbench). All nine rows
+were run through ``dv/run_tests.py`` under that rule, two at a time, and each
+was counted as the known failure. Every log held one error, the tagged bound,
+and the six 64-port rows gave the figures of the table above again, in 77 to
+137 seconds each.
+
+Two faults were then planted, each on a copy of the tree and run from it, to
+show that any other failure of these rows fails the regression.
+
+.. list-table:: Planted faults in the 80% mask target rows, seed 1
+   :header-rows: 1
+
+   * - fault in the copy
+     - row
+     - regression
+   * - The link receiver leaves IM 0 out of the detail of every
+       ``EvLinkLost`` entry.
+     - ``fault_mask_target_80_auto_crrd_og``
+     - FAIL, not the known failure. 6 of the 40 cells lost on CM 7, all
+       from IM 0, had no log entry, and the verdict counted 7 errors.
+   * - Egress port 63 inverts bit 0 of the last beat of every cell.
+     - ``fault_mask_target_80_software_cmsd``
+     - FAIL, not the known failure. The scoreboard found 2,217 cells of
+       port 63 that differ from the cells sent.
+
+In both runs the bound also failed with its tag, as in the rows run
+unchanged.
 
 Planted test bugs (mutants)
 ---------------------------

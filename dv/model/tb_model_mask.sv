@@ -211,13 +211,14 @@ module tb_model_mask;
       errors++;
       $error("model mask: the models differ in %0d slots before the boundary", early_differences);
     end
+    // the tag lets the regression tell a miss of the bound from any other failure
     if (misses[IdealModel] > 0) begin
       errors++;
-      $error("model mask: the ideal mask misses the bound in %0d of %0d seeds", misses[IdealModel],
-             seeds);
+      $error("model mask: [mask_throughput] the ideal mask misses the bound in %0d of %0d seeds",
+             misses[IdealModel], seeds);
     end
     if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
 

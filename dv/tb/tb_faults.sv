@@ -724,13 +724,16 @@ module tb_faults
       tb_fail($sformatf("%s: delivered %0.4f below the ideal-mask model %0.4f by more than the tolerance",
                         label, figure, ideal_figure));
     end
+    // the tag lets the regression tell a miss of the bound from any other failure
     if (!shipped_size()) begin
-      $display("tb: %s: bound %0.4f, checked at %0d ports only", label, bound,
+      $display("tb: [mask_throughput] %s: bound %0.4f, checked at %0d ports only", label, bound,
                ShippedSize * ShippedSize);
     end else if (figure < bound) begin
-      tb_fail($sformatf("%s: delivered %0.4f below the bound %0.4f", label, figure, bound));
+      tb_fail($sformatf(
+              "[mask_throughput] %s: delivered %0.4f below the bound %0.4f", label, figure, bound));
     end else begin
-      $display("tb: %s: delivered %0.4f meets the bound %0.4f", label, figure, bound);
+      $display("tb: [mask_throughput] %s: delivered %0.4f meets the bound %0.4f", label, figure,
+               bound);
     end
   endtask
 
