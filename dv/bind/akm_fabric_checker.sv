@@ -71,14 +71,14 @@ module akm_fabric_checker
 
   // ports during reset, from the first clock edge, because the state before it is unknown
   a_reset_quiet :
-  assert property (@(negedge clk) in_reset && cycle > 0 |->
+  assert property (@(posedge clk) in_reset && cycle > 0 |->
       !s_axis_tready && !m_axis_tvalid && !pready && !irq)
   else fail("tready, tvalid, pready or irq high during reset");
 
   // egress handshake
   for (genvar p = 0; p < P; p++) begin : g_check_egress
     a_hold :
-    assert property (@(negedge clk) disable iff (in_reset)
+    assert property (@(posedge clk) disable iff (in_reset)
         m_axis_tvalid[p] && !m_axis_tready[p] |=>
         m_axis_tvalid[p] && $stable(
         m_axis_tdata[p]
@@ -90,7 +90,7 @@ module akm_fabric_checker
     else fail($sformatf("egress port %0d changed a beat that was not taken", p));
 
     a_known :
-    assert property (@(negedge clk) disable iff (in_reset) !$isunknown(
+    assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
         m_axis_tvalid[p]
     ) && !$isunknown(
         s_axis_tready[p]
@@ -106,11 +106,11 @@ module akm_fabric_checker
         g_im[i].u_input_module.u_voq_manager.u_slot_timer.slot_number;
 
     a_slot_cycle :
-    assert property (@(negedge clk) disable iff (in_reset) slot_cycle == expected_cycle)
+    assert property (@(posedge clk) disable iff (in_reset) slot_cycle == expected_cycle)
     else fail($sformatf("IM %0d slot cycle %0d, expected %0d", i, slot_cycle, expected_cycle));
 
     a_slot_number :
-    assert property (@(negedge clk) disable iff (in_reset) slot_number == expected_slot)
+    assert property (@(posedge clk) disable iff (in_reset) slot_number == expected_slot)
     else fail($sformatf("IM %0d slot %0d, expected %0d", i, slot_number, expected_slot));
   end
 
@@ -128,7 +128,7 @@ module akm_fabric_checker
     assign phase2_set[r] = g_cm[r].u_central_module.u_central_arbiter.phase2_set;
   end
 
-  always @(negedge clk) begin
+  always @(posedge clk) begin
     if (in_reset) begin
       phase1_seen <= 1'b0;
     end else if (expected_cycle == SlotCycleWidth'(LastSlotCycle)) begin
@@ -142,7 +142,7 @@ module akm_fabric_checker
     localparam int Central = l % M;
 
     a_pointer_set_agrees :
-    assert property (@(negedge clk) disable iff (in_reset)
+    assert property (@(posedge clk) disable iff (in_reset)
         phase1_seen |-> phase2_set[Central] == phase1_set_before[Im])
     else
       fail($sformatf(
@@ -163,7 +163,7 @@ module akm_fabric_checker
         g_im[Im].u_input_module.u_voq_manager.u_slot_timer.slot_cycle;
 
     a_cell_length :
-    assert property (@(negedge clk) disable iff (in_reset)
+    assert property (@(posedge clk) disable iff (in_reset)
         side.valid && side.first |=> (side.valid && !side.first) [* CellBeats - 1])
     else
       fail($sformatf("LI(%0d,%0d) cell shorter than 8 beats or a second cell in the slot", Im, Link
@@ -171,7 +171,7 @@ module akm_fabric_checker
 
     // kept procedural, because the coverage simulator misjudged it as a property
     logic previous_valid;
-    always @(negedge clk) begin
+    always @(posedge clk) begin
       if (!in_reset && side.valid && !side.first && !previous_valid) begin
         fail($sformatf("LI(%0d,%0d) beat outside a cell", Im, Link));
       end
@@ -179,7 +179,7 @@ module akm_fabric_checker
     end
 
     a_cell_phase :
-    assert property (@(negedge clk) disable iff (in_reset)
+    assert property (@(posedge clk) disable iff (in_reset)
         side.valid && side.first |-> slot_cycle == SlotCycleWidth'((Link + ImToLinkLatency) % SlotCycles))
     else fail($sformatf("LI(%0d,%0d) cell started in slot cycle %0d", Im, Link, slot_cycle));
   end
@@ -190,14 +190,14 @@ module akm_fabric_checker
     wire link_side_t side = cm_link[l].side;
 
     a_cell_length :
-    assert property (@(negedge clk) disable iff (in_reset)
+    assert property (@(posedge clk) disable iff (in_reset)
         side.valid && side.first |=> (side.valid && !side.first) [* CellBeats - 1])
     else
       fail($sformatf(
            "LC(%0d,%0d) cell shorter than 8 beats or a second cell in the slot", Central, Om));
 
     logic previous_valid;
-    always @(negedge clk) begin
+    always @(posedge clk) begin
       if (!in_reset && side.valid && !side.first && !previous_valid) begin
         fail($sformatf("LC(%0d,%0d) beat outside a cell", Central, Om));
       end
@@ -205,7 +205,7 @@ module akm_fabric_checker
     end
 
     a_cell_phase :
-    assert property (@(negedge clk) disable iff (in_reset)
+    assert property (@(posedge clk) disable iff (in_reset)
         side.valid && side.first |-> expected_cycle == SlotCycleWidth'((Central + ImToCmOutLatency) % SlotCycles))
     else fail($sformatf("LC(%0d,%0d) cell started in slot cycle %0d", Central, Om, expected_cycle));
   end
@@ -230,14 +230,14 @@ module akm_fabric_checker
       assign credits[i][v]   = g_im[i].u_input_module.u_voq_manager.credit_count[v];
 
       a_backed :
-      assert property (@(negedge clk) disable iff (in_reset) inflight[i][v] <= occupancy[i][v])
+      assert property (@(posedge clk) disable iff (in_reset) inflight[i][v] <= occupancy[i][v])
       else
         fail($sformatf(
              "IM %0d VOQ %0d has %0d in flight and %0d cells", i, v, inflight[i][v], occupancy[i][v]
              ));
 
       a_credit_limit :
-      assert property (@(negedge clk) disable iff (in_reset) credits[i][v] <= OmCellsPerPair)
+      assert property (@(posedge clk) disable iff (in_reset) credits[i][v] <= OmCellsPerPair)
       else fail($sformatf("IM %0d VOQ %0d holds %0d credits", i, v, credits[i][v]));
     end
     for (genvar h = 0; h < N; h++) begin : g_check_admit
@@ -265,7 +265,7 @@ module akm_fabric_checker
             g_om[j].u_output_module.u_credit_return.pair_occupancy[h][i];
 
         a_pair_limit :
-        assert property (@(negedge clk) disable iff (in_reset)
+        assert property (@(posedge clk) disable iff (in_reset)
             pair_occupancy[j][h][i] <= OmCellsPerPair)
         else
           fail($sformatf(
@@ -302,19 +302,18 @@ module akm_fabric_checker
   // a pair is under resynchronization from a bad credit message or the broadcast that
   // covers its port until two cycles after the reply of the port's newest epoch, and the
   // sum need not hold then
-  logic [P-1:0][EpochWidth-1:0] resync_epoch;
-  logic [P-1:0][K-1:0]          resync_active;
-  int                           resync_release [P][K];
+  logic        [P-1:0][EpochWidth-1:0] resync_epoch;
+  logic        [P-1:0][         K-1:0] resync_active;
+  int                                  resync_release   [P][K];
 
   // the IMs take credit messages at the rising edge, which is where corruption shows
-  credit_msg_t [P-1:0] message_at_edge;
-  logic        [P-1:0] bad_message_seen;
+  credit_msg_t [P-1:0]                 message_at_edge;
+  logic        [P-1:0]                 bad_message_seen;
 
   always @(posedge clk) begin
     for (int p = 0; p < P; p++) begin
       message_at_edge[p]  <= message[p];
-      bad_message_seen[p] <= message[p].valid
-          && (credit_parity(message[p]) != message[p].parity);
+      bad_message_seen[p] <= message[p].valid && (credit_parity(message[p]) != message[p].parity);
     end
   end
 
@@ -327,7 +326,7 @@ module akm_fabric_checker
     endcase
   endfunction
 
-  always @(negedge clk) begin
+  always @(posedge clk) begin
     if (in_reset) begin
       resync_epoch  <= '0;
       resync_active <= '0;
@@ -351,7 +350,7 @@ module akm_fabric_checker
           for (int i = 0; i < K; i++) resync_release[p][i] = 0;
         end
         if (control.ctrl.resync_update && resync_covers(p)) begin
-          resync_epoch[p] <= resync_epoch[p] + 1'b1;
+          resync_epoch[p]  <= resync_epoch[p] + 1'b1;
           resync_active[p] <= '1;
           for (int i = 0; i < K; i++) resync_release[p][i] = 0;
         end
@@ -466,7 +465,7 @@ module akm_fabric_checker
     end
   endfunction
 
-  always @(negedge clk) begin
+  always @(posedge clk) begin
     if (in_reset) begin
       foreach (written[i, v]) written[i][v].delete();
       foreach (wire_cells[i, p]) wire_cells[i][p].delete();
@@ -497,10 +496,11 @@ module akm_fabric_checker
         wire pending = u_fault_manager.port_pending[j*N+h];
 
         a_port_resync_pending :
-        assert property (@(negedge clk) disable iff (in_reset)
+        assert property (@(posedge clk) disable iff (in_reset)
             detected |-> ##ResyncRequestDelay pending)
-        else fail($sformatf("IM %0d requested a resync of port %0d that is not pending", i,
-                            j * N + h));
+        else
+          fail($sformatf("IM %0d requested a resync of port %0d that is not pending", i, j * N + h
+               ));
       end
     end
   end
@@ -512,10 +512,11 @@ module akm_fabric_checker
       wire pending = u_fault_manager.module_pending[j];
 
       a_module_resync_pending :
-      assert property (@(negedge clk) disable iff (in_reset)
+      assert property (@(posedge clk) disable iff (in_reset)
           detected |-> ##ResyncRequestDelay pending)
-      else fail($sformatf("link %0d of OM %0d found an unexpected cell, and no resync is pending",
-                          r, j));
+      else
+        fail($sformatf("link %0d of OM %0d found an unexpected cell, and no resync is pending", r, j
+             ));
     end
   end
 
