@@ -561,6 +561,15 @@ Bus-functional models
        ``pslverr`` with the expected value, and fails when ``pready`` does not
        come within 2,000 cycles or read data is unknown.
 
+With ``+drive_falling`` the three models drive the fabric at the falling
+clock edge and read each handshake at the rising edge that completes it, and
+``tb_fabric`` changes ``rst_n`` at the falling edge too. Every input of the
+fabric then changes in the middle of a cycle, which AXI4-Stream and APB
+allow, and the bound checkers must still hold. An APB transfer starts at the
+next falling edge. The scoreboard and the schedule checker read only the
+models' records and internal signals that change at the rising edge, so they
+see the same values in both modes.
+
 Cells are built by ``akm_cell_pkg`` (``dv/tb/akm_cell_pkg.sv``). A cell
 carries its destination, a sequence number per VOQ, a unique 32-bit tag in
 bytes 16 to 19, its ingress port in bytes 20 to 23 and a random payload. The
@@ -704,6 +713,11 @@ Tests
      - Bernoulli arrivals at 30% and then 70% load with uniform destinations.
        ``tready`` is high in 90% of cycles.
      - All checks hold.
+   * - ``egress_backpressure``
+     - 60% uniform load for 600 slots with ``tready`` high in half the
+       cycles, so the egress ports fall behind and beats wait for
+       ``tready``. The rows run with ``+drive_falling``.
+     - All checks hold.
    * - ``hotspot``
      - 40% load with a quarter of the cells sent to one egress port, which
        fills its VOQs to the limit.
@@ -840,6 +854,15 @@ elaborate.
    * - ``stall``, ``N = M = K = 4``, CMSD
      - passed
      - 38 s
+   * - ``egress_backpressure`` with ``+drive_falling``, ``N = M = K = 4``,
+       CRRD, CMSD (seed 2), CRRD-OG (seed 3), the rows
+       ``top_egress_backpressure_falling_*`` of ``make test``
+     - passed, 5,744 to 5,823 cells. With the fabric checker as it was
+       before it sampled at the rising edge, each build failed with 22,330
+       to 23,028 reports of an egress beat changed while not taken, and no
+       other check failed. The CRRD row also passed in Verilator with
+       coverage (79 s).
+     - 9 to 25 s, two at a time
    * - ``errors``, ``N = M = K = 4`` CRRD, and ``N = M = K = 3`` CMSD (seed 2)
      - passed
      - 26 s and 10 s

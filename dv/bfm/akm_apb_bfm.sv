@@ -35,13 +35,31 @@ module akm_apb_bfm (
 
   int transfers_started = 0;
 
-  // one transfer, started right after a clock edge
+  // With +drive_falling the bus changes at the falling edge and pready is read at the rising
+  // edge that ends each cycle.
+  bit drive_falling;
+
+  initial drive_falling = $test$plusargs("drive_falling");
+
+  task automatic drive_edge();
+    if (drive_falling) @(negedge clk);
+    else @(posedge clk);
+  endtask
+
+  task automatic sample_edge();
+    if (drive_falling) @(posedge clk);
+    else @(negedge clk);
+  endtask
+
+  // one transfer, started right after a rising edge, or at the next falling edge with
+  // +drive_falling
   task automatic transfer(input logic write, input logic [15:0] address,
                           input logic [31:0] write_data, output logic [31:0] read_data,
                           output logic error);
     int   waits;
     int   serial;
     logic ready;
+    if (drive_falling && clk !== 1'b0) @(negedge clk);
     transfers_started++;
     serial = transfers_started;
     psel    <= 1'b1;
@@ -51,15 +69,15 @@ module akm_apb_bfm (
     pwdata  <= write ? write_data : '0;
     pstrb   <= write ? write_strobe : 4'h0;
     pprot   <= protection;
-    @(posedge clk);
+    drive_edge();
     penable <= 1'b1;
     waits = 0;
     forever begin
-      @(negedge clk);
+      sample_edge();
       ready = pready;
       read_data = prdata;
       error = pslverr;
-      @(posedge clk);
+      drive_edge();
       if (ready) break;
       waits++;
       if (waits > ReadyTimeout) begin

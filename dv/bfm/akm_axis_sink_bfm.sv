@@ -20,6 +20,10 @@ module akm_axis_sink_bfm
   int              beat_count;
   longint          first_cycle;
 
+  bit              drive_falling;
+
+  initial drive_falling = $test$plusargs("drive_falling");
+
   function automatic logic next_ready();
     case (control.mode)
       ReadyAlways: return 1'b1;
@@ -28,13 +32,15 @@ module akm_axis_sink_bfm
     endcase
   endfunction
 
-  // sampled between clock edges, driven after them
+  // sampled at the falling edge and driven after the rising one, or the other way round with
+  // +drive_falling
   initial begin
     akm_rx_cell item;
     tready = 1'b0;
     beat_count = 0;
     forever begin
-      @(negedge clk);
+      if (drive_falling) @(posedge clk);
+      else @(negedge clk);
       if (!rst_n) begin
         beat_count = 0;
       end else if (tvalid && tready) begin
@@ -55,7 +61,8 @@ module akm_axis_sink_bfm
           beat_count = 0;
         end
       end
-      @(posedge clk);
+      if (drive_falling) @(negedge clk);
+      else @(posedge clk);
       tready <= rst_n ? next_ready() : 1'b0;
     end
   end

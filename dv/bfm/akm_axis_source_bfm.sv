@@ -16,24 +16,40 @@ module akm_axis_source_bfm
   akm_source_control control = new();
   longint            beat_cycle;
 
-  // present one beat and wait for its handshake, sampled between clock edges
+  // With +drive_falling every beat changes at the falling edge, and its handshake is read at
+  // the rising edge that takes it.
+  bit                drive_falling;
+
+  initial drive_falling = $test$plusargs("drive_falling");
+
+  task automatic drive_edge();
+    if (drive_falling) @(negedge clk);
+    else @(posedge clk);
+  endtask
+
+  task automatic sample_edge();
+    if (drive_falling) @(posedge clk);
+    else @(negedge clk);
+  endtask
+
+  // present one beat and wait for its handshake
   task automatic drive_beat(input beat_t data, input logic last, output bit done);
     bit taken;
     while (control.gap_percent > 0 && int'($urandom_range(
         99
     )) < control.gap_percent && !control.abort_request) begin
       tvalid <= 1'b0;
-      @(posedge clk);
+      drive_edge();
     end
     tvalid <= 1'b1;
     tdata  <= data;
     tlast  <= last;
     taken = 0;
     while (!taken && !control.abort_request) begin
-      @(negedge clk);
+      sample_edge();
       taken = tready;
       beat_cycle = cycle;
-      @(posedge clk);
+      drive_edge();
     end
     done = taken && !control.abort_request;
   endtask
@@ -77,7 +93,7 @@ module akm_axis_source_bfm
       if (control.pending.size() == 0 || control.abort_request) begin
         tvalid <= 1'b0;
         tlast  <= 1'b0;
-        @(posedge clk);
+        drive_edge();
       end else begin
         control.busy = 1;
         // pop before the call, as an argument with a side effect was evaluated more than once

@@ -322,9 +322,19 @@ module tb_fabric
     compare_counters();
   endtask
 
+  // rst_n changes where the port models drive, at the falling edge with +drive_falling
+  bit drive_falling;
+
+  initial drive_falling = $test$plusargs("drive_falling");
+
+  task automatic drive_reset(logic value);
+    if (drive_falling) @(negedge clk);
+    rst_n <= value;
+  endtask
+
   // everything inside the block and in the port models is dropped
   task automatic do_reset(int cycles);
-    rst_n <= 1'b0;
+    drive_reset(1'b0);
     for (int p = 0; p < P; p++) begin
       fabric.source_control[p].pending.delete();
       fabric.source_control[p].abort_request = 1;
@@ -338,7 +348,7 @@ module tb_fabric
     scoreboard.reset_all();
     ctrl_value = AKM_CTRL_RESET;
     wait_cycles(cycles - 2);
-    rst_n <= 1'b1;
+    drive_reset(1'b1);
   endtask
 
   task automatic report_traffic(string label);
@@ -581,6 +591,12 @@ module tb_fabric
     run_traffic(300, slots, "load 30%");
     drain(20000);
     run_traffic(700, slots, "load 70%");
+    finish_traffic(40000);
+  endtask
+
+  task automatic test_egress_backpressure(int slots);
+    set_sinks(ReadyRandom, 50);
+    run_traffic(600, slots, "load 60% with tready high in half the cycles");
     finish_traffic(40000);
   endtask
 
@@ -879,19 +895,20 @@ module tb_fabric
   // each iteration count under heavy load, changed in mid-traffic, every slot checked by the
   // transaction model
   task automatic test_iterations(int slots);
-    int     counts[$];
-    int     matched_before;
-    longint delivered_before;
+    int            counts           [$];
+    int            matched_before;
+    longint        delivered_before;
     logic   [31:0] value;
     counts = '{1, 2, 3, 4, 3, 1, 2};
     scoreboard.allow_limit_drops = 1;
     set_sinks(ReadyAlways, 100);
     traffic_load = 900;
-    traffic_on = 1;
+    traffic_on   = 1;
     foreach (counts[step]) begin
       // a write that ends mid-slot, so the testbench image and the fabric change at one boundary
       wait_slot_cycle(1);
-      reg_write(AKM_CTRL, (ctrl_value & ~AKM_CTRL_ITERATIONS_MASK) |
+      reg_write(AKM_CTRL,
+                (ctrl_value & ~AKM_CTRL_ITERATIONS_MASK) |
                 32'((counts[step] - 1) << AKM_CTRL_ITERATIONS_SHIFT));
       fabric.u_apb.read(16'(AKM_CTRL), value);
       if (int'((value & AKM_CTRL_ITERATIONS_MASK) >> AKM_CTRL_ITERATIONS_SHIFT) + 1 !=
@@ -899,15 +916,20 @@ module tb_fabric
         tb_fail($sformatf("CTRL 0x%08h after writing %0d iterations", value, counts[step]));
       end
       wait_cycles(2 * SlotCycles);
-      matched_before = fabric.schedule_matched_cells;
+      matched_before   = fabric.schedule_matched_cells;
       delivered_before = scoreboard.delivered;
       wait_cycles(slots * SlotCycles);
-      $display("tb: %0d iterations: %0d dispatches matched by the model, %0d cells delivered in %0d slots",
-               counts[step], fabric.schedule_matched_cells - matched_before,
-               scoreboard.delivered - delivered_before, slots);
+      $display(
+          "tb: %0d iterations: %0d dispatches matched by the model, %0d cells delivered in %0d slots",
+          counts[step], fabric.schedule_matched_cells - matched_before,
+          scoreboard.delivered - delivered_before, slots);
       if (fabric.schedule_matched_cells - matched_before < slots * P / 2) begin
-        tb_fail($sformatf("%0d iterations: only %0d dispatches compared in %0d slots",
-                          counts[step], fabric.schedule_matched_cells - matched_before, slots));
+        tb_fail($sformatf(
+                "%0d iterations: only %0d dispatches compared in %0d slots",
+                counts[step],
+                fabric.schedule_matched_cells - matched_before,
+                slots
+                ));
       end
     end
     traffic_on = 0;
@@ -1016,11 +1038,12 @@ module tb_fabric
       end
     end
     traffic_load = 500;
-    traffic_on = 1;
+    traffic_on   = 1;
     wait_cycles(slots * SlotCycles);
     stalled_delivered = 0;
     for (int h = 0; h < N; h++) stalled_delivered += fabric.sink_control[om*N+h].cells;
-    if (stalled_delivered != 0) tb_fail($sformatf("stalled ports delivered %0d cells", stalled_delivered));
+    if (stalled_delivered != 0)
+      tb_fail($sformatf("stalled ports delivered %0d cells", stalled_delivered));
     $display("tb: %0d lane-cycles of OM %0d full after %0d slots with its ports stalled",
              om_lane_full_cycles, om, slots);
 
@@ -1042,8 +1065,10 @@ module tb_fabric
     $display("tb: other ports received %0d of %0d cells offered, %0d lane-cycles of OM %0d full",
              running_after - running_before, running_offered, om_lane_full_cycles, om);
     if (running_after - running_before < running_offered - 2 * P) begin
-      tb_fail($sformatf("other ports received %0d of %0d cells", running_after - running_before,
-                        running_offered));
+      tb_fail(
+          $sformatf(
+          "other ports received %0d of %0d cells", running_after - running_before, running_offered
+          ));
     end
     if (om_lane_full_cycles == 0) tb_fail($sformatf("no lane of OM %0d became full", om));
     om_lane_watch = 0;
@@ -1054,12 +1079,12 @@ module tb_fabric
   localparam int BackpressureExtraCells = 3;
 
   // ingress port 0: beats refused outside reset, beats taken, and the hold rule of its source
-  bit                   hold_watch = 0;
-  longint               refused_cycles = 0;
-  longint               taken_beats = 0;
-  bit                   refused_before = 0;
-  logic [BeatWidth-1:0] refused_data;
-  logic                 refused_last;
+  bit                     hold_watch = 0;
+  longint                 refused_cycles = 0;
+  longint                 taken_beats = 0;
+  bit                     refused_before = 0;
+  logic   [BeatWidth-1:0] refused_data;
+  logic                   refused_last;
 
   always @(negedge clk) begin
     if (hold_watch && !internal_reset) begin
@@ -1091,8 +1116,8 @@ module tb_fabric
   // starts in the cycle of the check, the registered free row count is one short, so a cell is
   // planned for admission only at two or more below it (or into an empty VOQ) and for a drop only
   // at or above it.
-  int plan_voq  [$];
-  bit plan_admit[$];
+  int plan_voq  [ $];
+  bit plan_admit[ $];
   int plan_held [];
 
   function automatic int fuller_lane_rows(int held);
@@ -1112,15 +1137,21 @@ module tb_fabric
     plan_held = new[P];
     foreach (plan_held[v]) plan_held[v] = 0;
     for (voq = 0; voq < P && emptier_lane_rows(held) > 0; voq++) begin
-      while (emptier_lane_rows(held) > 0 &&
-             (plan_held[voq] <= fuller_lane_rows(held) - 2 || plan_held[voq] == 0)) begin
+      while (emptier_lane_rows(
+          held
+      ) > 0 && (plan_held[voq] <= fuller_lane_rows(
+          held
+      ) - 2 || plan_held[voq] == 0)) begin
         plan_voq.push_back(voq);
         plan_admit.push_back(1);
         plan_held[voq]++;
         held++;
       end
-      if (voq > 0 && emptier_lane_rows(held) > 0 &&
-          plan_held[voq-1] >= fuller_lane_rows(held)) begin
+      if (voq > 0 && emptier_lane_rows(
+              held
+          ) > 0 && plan_held[voq-1] >= fuller_lane_rows(
+              held
+          )) begin
         plan_voq.push_back(voq - 1);
         plan_admit.push_back(0);
       end
@@ -1160,9 +1191,10 @@ module tb_fabric
       if (value != 0) mismatches++;
     end
     if (mismatches != 0) begin
-      tb_fail($sformatf(
-              "%0d occupancy or credit counts of IM 0 not zero after the credits were spent",
-              mismatches));
+      tb_fail(
+          $sformatf(
+          "%0d occupancy or credit counts of IM 0 not zero after the credits were spent", mismatches
+          ));
     end
     ind_read(ingress_address(0, AKM_INGRESS_ACCEPTED), value);
     port0_before = int'(value);
@@ -1204,8 +1236,12 @@ module tb_fabric
     $display("tb: IM 0 lanes have %0d and %0d free rows", free_rows[0], free_rows[1]);
     if (free_rows[0] + free_rows[1] != ImCapacity - planned_admits ||
         (free_rows[0] != 0 && free_rows[1] != 0)) begin
-      tb_fail($sformatf("IM 0 lanes have %0d and %0d free rows, planned one lane full and %0d rows",
-                        free_rows[0], free_rows[1], ImCapacity - planned_admits));
+      tb_fail($sformatf(
+              "IM 0 lanes have %0d and %0d free rows, planned one lane full and %0d rows",
+              free_rows[0],
+              free_rows[1],
+              ImCapacity - planned_admits
+              ));
     end
 
     // each VOQ holds what the plan admitted
@@ -1282,12 +1318,20 @@ module tb_fabric
     int indexes[$];
     int expected_scope[$];
     int expected_index[$];
-    scopes  = '{0, 1, 2, 0, 1, 3, 0, 0};
-    indexes = '{$urandom_range(P - 1), $urandom_range(K - 1), 0, P + $urandom_range(63 - P), K,
-                $urandom_range(P - 1), 1, 2};
+    scopes = '{0, 1, 2, 0, 1, 3, 0, 0};
+    indexes = '{
+        $urandom_range(P - 1),
+        $urandom_range(K - 1),
+        0,
+        P + $urandom_range(63 - P),
+        K,
+        $urandom_range(P - 1),
+        1,
+        2
+    };
     set_sinks(ReadyRandom, 90);
     traffic_load = 600;
-    traffic_on = 1;
+    traffic_on   = 1;
     wait_cycles(slots * SlotCycles);
     foreach (scopes[r]) begin
       reg_write(AKM_RESYNC_CTRL, 32'((scopes[r] << AKM_RESYNC_SCOPE_SHIFT) | indexes[r]));
@@ -1306,15 +1350,21 @@ module tb_fabric
     $display("tb: %0d resync broadcasts seen, %0d expected", resync_scope_seen.size(),
              expected_scope.size());
     if (resync_scope_seen.size() != expected_scope.size()) begin
-      tb_fail($sformatf("%0d resync broadcasts, expected %0d", resync_scope_seen.size(),
-                        expected_scope.size()));
+      tb_fail($sformatf(
+              "%0d resync broadcasts, expected %0d", resync_scope_seen.size(), expected_scope.size()
+              ));
     end
     foreach (expected_scope[r]) begin
       if (r >= resync_scope_seen.size()) break;
       if (resync_scope_seen[r] != expected_scope[r] || resync_index_seen[r] != expected_index[r]) begin
-        tb_fail($sformatf("resync broadcast %0d with scope %0d index %0d, expected %0d %0d", r,
-                          resync_scope_seen[r], resync_index_seen[r], expected_scope[r],
-                          expected_index[r]));
+        tb_fail($sformatf(
+                "resync broadcast %0d with scope %0d index %0d, expected %0d %0d",
+                r,
+                resync_scope_seen[r],
+                resync_index_seen[r],
+                expected_scope[r],
+                expected_index[r]
+                ));
       end
     end
   endtask
@@ -1330,26 +1380,28 @@ module tb_fabric
     rst_n <= 1'b0;
     check_crc_vectors();
     wait_cycles(8);
-    rst_n <= 1'b1;
+    drive_reset(1'b1);
     wait_cycles(ResetSyncStages + 2);
-    $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d", test_name, N, M, K, Scheme);
+    $display("tb: test %s N=%0d M=%0d K=%0d Scheme=%0d, inputs driven at the %s edge", test_name,
+             N, M, K, Scheme, drive_falling ? "falling" : "rising");
     case (test_name)
-      "single":     test_single();
-      "latency":    test_latency();
-      "uniform":    test_uniform(slots ? slots : 600);
-      "hotspot":    test_hotspot(slots ? slots : 600);
-      "stall":      test_stall(slots ? slots : 600);
-      "errors":     test_errors(slots ? slots : 40);
-      "fill":       test_fill(slots ? slots : 200);
-      "reset":      test_reset(slots ? slots : 300);
-      "throughput": test_throughput(ThroughputWarmupSlots, ThroughputSlots, 1);
-      "speed":      test_throughput(slots ? slots / 4 : 50, slots ? slots : 200, 0);
-      "iterations": test_iterations(slots ? slots : 150);
-      "ingress_full": test_ingress_full();
-      "om_full":    test_om_full(slots ? slots : 300);
+      "single":               test_single();
+      "latency":              test_latency();
+      "uniform":              test_uniform(slots ? slots : 600);
+      "egress_backpressure":  test_egress_backpressure(slots ? slots : 600);
+      "hotspot":              test_hotspot(slots ? slots : 600);
+      "stall":                test_stall(slots ? slots : 600);
+      "errors":               test_errors(slots ? slots : 40);
+      "fill":                 test_fill(slots ? slots : 200);
+      "reset":                test_reset(slots ? slots : 300);
+      "throughput":           test_throughput(ThroughputWarmupSlots, ThroughputSlots, 1);
+      "speed":                test_throughput(slots ? slots / 4 : 50, slots ? slots : 200, 0);
+      "iterations":           test_iterations(slots ? slots : 150);
+      "ingress_full":         test_ingress_full();
+      "om_full":              test_om_full(slots ? slots : 300);
       "ingress_backpressure": test_ingress_backpressure();
-      "resync_software": test_resync_software(slots ? slots : 30);
-      default:      tb_fail($sformatf("unknown test %s", test_name));
+      "resync_software":      test_resync_software(slots ? slots : 30);
+      default:                tb_fail($sformatf("unknown test %s", test_name));
     endcase
     errors = tb_errors + scoreboard.errors + fabric.checker_errors();
     $display("tb: %0d cycles simulated", cycle);
