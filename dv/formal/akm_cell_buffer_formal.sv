@@ -89,13 +89,15 @@ module akm_cell_buffer_formal
       .WriterPhaseOffset(WriterPhaseOffset),
       .ReaderPhaseOffset(ReaderPhaseOffset)
   ) dut (
-      .clk       (clk),
-      .rst       (rst),
-      .write_port(write_port),
-      .read_port (read_port),
-      .status    (status),
-      .events    (events),
-      .regs      (regs)
+      .clk           (clk),
+      .rst           (rst),
+      .location      ('0),
+      .instance_index('0),
+      .write_port    (write_port),
+      .read_port     (read_port),
+      .status        (status),
+      .events        (events),
+      .regs          (regs)
   );
 
   // start from reset

@@ -9,14 +9,17 @@ module akm_cell_buffer
     parameter bit OutputMode = 1'b0,  // 0: IM (reservations), 1: OM (reader skip)
     parameter int WriterPhaseOffset = 0,  // writer w has phase (w + offset) mod 8
     parameter int ReaderPhaseOffset = 0,  // reader r has phase (r + offset) mod 8
-    parameter logic [EventLocationWidth-1:0] Location = '0,
     parameter logic [3:0] IndSpace = 4'h3,  // indirect space of its counters
-    parameter int IndInstance = 0,  // instance number within that space
     localparam int QueueWidth = (Queues > 1) ? $clog2(Queues) : 1,
     localparam int RowWidth = $clog2(Capacity / 2)
 ) (
     input logic clk,
     input logic rst,
+
+    // event location and instance number within the indirect space, tied per instance
+    input logic [EventLocationWidth-1:0] location,
+    input logic [       ModuleWidth-1:0] instance_index,
+
     akm_buf_wr_if.buffer write_port[Writers],
     akm_buf_rd_if.buffer read_port[Readers],
     akm_buf_status_if.buffer status,
@@ -595,34 +598,34 @@ module akm_cell_buffer
       .QueueWidth (QueueWidth),
       .FreeWidth  (FreeWidth),
       .QueuedWidth(QueuedWidth),
-      .Location   (Location),
-      .IndSpace   (IndSpace),
-      .IndInstance(IndInstance)
+      .IndSpace   (IndSpace)
   ) u_monitor (
-      .clk          (clk),
-      .rst          (rst),
-      .slot_number  (slot_number),
-      .double_alloc (double_alloc),
-      .alloc_cell   (alloc_cell),
-      .double_free  (double_free),
-      .free_cell    (free_cell),
-      .empty_read   (empty_read),
-      .empty_queue  (head_queue),
-      .sbe_count    (sbe_count),
-      .dbe_cell     (dbe_cell),
-      .ecc_cell     (ecc_cell),
-      .free_count   (free_count),
-      .queued_count (queued_count),
-      .reading      (rd_active),
-      .req_valid    (regs.req_valid),
-      .req_write    (regs.req_write),
-      .req_addr     (regs.req_addr),
-      .rsp_valid    (regs.rsp_valid),
-      .rsp_rdata    (regs.rsp_rdata),
-      .rsp_error    (regs.rsp_error),
-      .event_valid  (event_valid),
-      .event_info   (events.event_info),
-      .event_dropped(event_dropped)
+      .clk           (clk),
+      .rst           (rst),
+      .location      (location),
+      .instance_index(instance_index),
+      .slot_number   (slot_number),
+      .double_alloc  (double_alloc),
+      .alloc_cell    (alloc_cell),
+      .double_free   (double_free),
+      .free_cell     (free_cell),
+      .empty_read    (empty_read),
+      .empty_queue   (head_queue),
+      .sbe_count     (sbe_count),
+      .dbe_cell      (dbe_cell),
+      .ecc_cell      (ecc_cell),
+      .free_count    (free_count),
+      .queued_count  (queued_count),
+      .reading       (rd_active),
+      .req_valid     (regs.req_valid),
+      .req_write     (regs.req_write),
+      .req_addr      (regs.req_addr),
+      .rsp_valid     (regs.rsp_valid),
+      .rsp_rdata     (regs.rsp_rdata),
+      .rsp_error     (regs.rsp_error),
+      .event_valid   (event_valid),
+      .event_info    (events.event_info),
+      .event_dropped (event_dropped)
   );
 
   assign events.valid   = event_valid;

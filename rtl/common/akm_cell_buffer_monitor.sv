@@ -7,13 +7,14 @@ module akm_cell_buffer_monitor
     parameter int QueueWidth = 6,
     parameter int FreeWidth = 9,
     parameter int QueuedWidth = 10,
-    parameter logic [EventLocationWidth-1:0] Location = '0,
     parameter logic [3:0] IndSpace = 4'h3,
-    parameter int IndInstance = 0,
     localparam int SbeWidth = $clog2(EccWords + 1)
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [EventLocationWidth-1:0] location,
+    input logic [       ModuleWidth-1:0] instance_index,
 
     input logic [SlotWidth-1:0] slot_number,
 
@@ -127,13 +128,13 @@ module akm_cell_buffer_monitor
 
   always_comb begin
     ecc_valid = 1'b0;
-    ecc_event = '{code: EvNone, location: Location, detail: '0, slot: slot_number};
+    ecc_event = '{code: EvNone, location: location, detail: '0, slot: slot_number};
     for (int reader = Readers - 1; reader >= 0; reader--) begin
       if (sbe_count[reader] != '0) begin
         ecc_valid = 1'b1;
         ecc_event = '{
             code: EvBufferSbe,
-            location: Location,
+            location: location,
             detail: EventDetailWidth'(ecc_cell[reader]),
             slot: slot_number
         };
@@ -144,7 +145,7 @@ module akm_cell_buffer_monitor
         ecc_valid = 1'b1;
         ecc_event = '{
             code: EvBufferDbe,
-            location: Location,
+            location: location,
             detail: EventDetailWidth'(ecc_cell[reader]),
             slot: slot_number
         };
@@ -157,28 +158,28 @@ module akm_cell_buffer_monitor
     if (double_alloc_q) begin
       next_event = '{
           code: EvBufferDoubleAlloc,
-          location: Location,
+          location: location,
           detail: EventDetailWidth'(alloc_cell_q),
           slot: slot_number
       };
     end else if (double_free_q) begin
       next_event = '{
           code: EvBufferDoubleFree,
-          location: Location,
+          location: location,
           detail: EventDetailWidth'(free_cell_q),
           slot: slot_number
       };
     end else if (conservation_onset) begin
       next_event = '{
           code: EvBufferConservation,
-          location: Location,
+          location: location,
           detail: EventDetailWidth'(total_q),
           slot: slot_number
       };
     end else if (empty_read_q) begin
       next_event = '{
           code: EvBufferEmptyRead,
-          location: Location,
+          location: location,
           detail: EventDetailWidth'(empty_queue_q),
           slot: slot_number
       };
@@ -259,7 +260,7 @@ module akm_cell_buffer_monitor
   logic item_known_q;
 
   assign request_hit = req_valid && (req_addr[15:12] == IndSpace)
-      && (req_addr[11:8] == 4'(IndInstance));
+      && (req_addr[11:8] == 4'(instance_index));
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -132,66 +132,66 @@ module akm_fabric
         .Modules       (K),
         .Ports         (N),
         .Links         (M),
-        .ModuleIndex   (im),
         .Scheme        (Scheme),
         .BufferCapacity(ImCapacity)
     ) u_input_module (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .rst_sync      (rst_sync),
-        .s_axis_tvalid (s_axis_tvalid[im*N+:N]),
-        .s_axis_tready (s_axis_tready[im*N+:N]),
-        .s_axis_tdata  (s_axis_tdata[im*N+:N]),
-        .s_axis_tlast  (s_axis_tlast[im*N+:N]),
-        .link          (im_link[im*M+:M]),
-        .sched         (sched_link[im*M+:M]),
-        .notices       (notice[im*K+:K]),
-        .credits       (credit_bus),
-        .control       (control),
-        .events        (module_events[im]),
-        .regs          (unit_regs[im])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .rst_sync     (rst_sync),
+        .module_index (ModuleWidth'(im)),
+        .s_axis_tvalid(s_axis_tvalid[im*N+:N]),
+        .s_axis_tready(s_axis_tready[im*N+:N]),
+        .s_axis_tdata (s_axis_tdata[im*N+:N]),
+        .s_axis_tlast (s_axis_tlast[im*N+:N]),
+        .link         (im_link[im*M+:M]),
+        .sched        (sched_link[im*M+:M]),
+        .notices      (notice[im*K+:K]),
+        .credits      (credit_bus),
+        .control      (control),
+        .events       (module_events[im]),
+        .regs         (unit_regs[im])
     );
   end
 
   for (genvar cm = 0; cm < M; cm++) begin : g_cm
     akm_central_module #(
-        .Modules     (K),
-        .CentralIndex(cm),
-        .Scheme      (Scheme)
+        .Modules(K),
+        .Scheme (Scheme)
     ) u_central_module (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .rst_sync      (rst_sync),
-        .sched         (cm_sched[cm*K+:K]),
-        .link_in       (cm_in[cm*K+:K]),
-        .link_out      (cm_link[cm*K+:K]),
-        .control       (control),
-        .events        (module_events[K+cm]),
-        .regs          (unit_regs[K+cm])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .rst_sync     (rst_sync),
+        .central_index(ModuleWidth'(cm)),
+        .sched        (cm_sched[cm*K+:K]),
+        .link_in      (cm_in[cm*K+:K]),
+        .link_out     (cm_link[cm*K+:K]),
+        .control      (control),
+        .events       (module_events[K+cm]),
+        .regs         (unit_regs[K+cm])
     );
   end
 
   for (genvar om = 0; om < K; om++) begin : g_om
     akm_output_module #(
-        .Modules    (K),
-        .Ports      (N),
-        .Links      (M),
-        .ModuleIndex(om)
+        .Modules(K),
+        .Ports  (N),
+        .Links  (M)
     ) u_output_module (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .rst_sync      (rst_sync),
-        .m_axis_tvalid (m_axis_tvalid[om*N+:N]),
-        .m_axis_tready (m_axis_tready[om*N+:N]),
-        .m_axis_tdata  (m_axis_tdata[om*N+:N]),
-        .m_axis_tlast  (m_axis_tlast[om*N+:N]),
-        .m_axis_tuser  (m_axis_tuser[om*N+:N]),
-        .link          (om_in[om*M+:M]),
-        .notices       (om_notice[om*K+:K]),
-        .credits       (credit_bus[om*N+:N]),
-        .control       (control),
-        .events        (module_events[K+M+om]),
-        .regs          (unit_regs[K+M+om])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .rst_sync     (rst_sync),
+        .module_index (ModuleWidth'(om)),
+        .m_axis_tvalid(m_axis_tvalid[om*N+:N]),
+        .m_axis_tready(m_axis_tready[om*N+:N]),
+        .m_axis_tdata (m_axis_tdata[om*N+:N]),
+        .m_axis_tlast (m_axis_tlast[om*N+:N]),
+        .m_axis_tuser (m_axis_tuser[om*N+:N]),
+        .link         (om_in[om*M+:M]),
+        .notices      (om_notice[om*K+:K]),
+        .credits      (credit_bus[om*N+:N]),
+        .control      (control),
+        .events       (module_events[K+M+om]),
+        .regs         (unit_regs[K+M+om])
     );
   end
 

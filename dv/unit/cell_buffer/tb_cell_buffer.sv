@@ -147,17 +147,17 @@ module tb_cell_buffer
       .OutputMode       (OutputMode),
       .WriterPhaseOffset(WriterPhaseOffset),
       .ReaderPhaseOffset(ReaderPhaseOffset),
-      .Location         (Location),
-      .IndSpace         (IndSpace),
-      .IndInstance      (IndInstance)
+      .IndSpace         (IndSpace)
   ) u_dut (
-      .clk       (clk),
-      .rst       (rst),
-      .write_port(write_port),
-      .read_port (read_port),
-      .status    (status),
-      .events    (events),
-      .regs      (regs)
+      .clk           (clk),
+      .rst           (rst),
+      .location      (Location),
+      .instance_index(ModuleWidth'(IndInstance)),
+      .write_port    (write_port),
+      .read_port     (read_port),
+      .status        (status),
+      .events        (events),
+      .regs          (regs)
   );
 
   bind akm_cell_buffer akm_cell_buffer_checker #(
@@ -769,8 +769,12 @@ module tb_cell_buffer
       end
       if (leak_index >= 0) begin
         if (events.event_info.detail !== EventDetailWidth'(leak_events[leak_index].detail)) begin
-          fail($sformatf("event %s detail %0d expected %0d", events.event_info.code.name(),
-                         events.event_info.detail, leak_events[leak_index].detail));
+          fail($sformatf(
+               "event %s detail %0d expected %0d",
+               events.event_info.code.name(),
+               events.event_info.detail,
+               leak_events[leak_index].detail
+               ));
         end
         hits[HitLeak]++;
         leak_events.delete(leak_index);
@@ -1073,7 +1077,7 @@ module tb_cell_buffer
       int lane = $urandom_range(Lanes - 1);
       if (u_dut.free_empty[lane]) return;
       alloc_armed_lane = lane;
-      alloc_armed_row = int'(u_dut.free_head[lane]);
+      alloc_armed_row  = int'(u_dut.free_head[lane]);
       set_owned(lane, alloc_armed_row, 1'b1);
       leak_step = 1;
     end else if (leak_step == 1 && alloc_armed_lane < 0 && cycle >= 2 * traffic_cycles / 3) begin
@@ -1085,8 +1089,9 @@ module tb_cell_buffer
             int lane = int'(u_dut.rd_cell[r][RowWidth]);
             int row = int'(u_dut.rd_cell[r][RowWidth-1:0]);
             if (lane != int'(reads[r][i].entry.lane)) begin
-              fail($sformatf("reader %0d reads lane %0d, the model has %0d", r, lane,
-                             reads[r][i].entry.lane));
+              fail($sformatf(
+                   "reader %0d reads lane %0d, the model has %0d", r, lane, reads[r][i].entry.lane
+                   ));
             end
             // the checker's own accounting cannot follow a lost row
             $assertoff(0, u_dut.u_checker);
