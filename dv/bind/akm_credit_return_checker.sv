@@ -5,26 +5,33 @@ module akm_credit_return_checker
     parameter int Ports   = 8,
     parameter int Links   = 8
 ) (
-    input logic                                                      clk,
-    input logic                                                      rst,
-    input logic        [Ports-1:0]                                   freed_valid,
-    input logic        [Ports-1:0][ModuleWidth-1:0]                  freed_source,
-    input logic        [Links-1:0]                                   lost_valid,
-    input logic        [Links-1:0][  PortWidth-1:0]                  lost_port,
-    input logic        [Links-1:0][ModuleWidth-1:0]                  lost_source,
-    input logic        [Links-1:0]                                   arrived_valid,
-    input logic        [Links-1:0][  PortWidth-1:0]                  arrived_port,
-    input logic        [Links-1:0][ModuleWidth-1:0]                  arrived_source,
-    input credit_msg_t [Ports-1:0]                                   message,
-    input logic        [Ports-1:0][    Modules-1:0][CreditWidth-1:0] pending_count,
-    input logic        [Ports-1:0][    Modules-1:0][CreditWidth-1:0] pair_occupancy,
-    input logic        [Ports-1:0]                                   snapshot,
-    input logic        [Ports-1:0][ EpochWidth-1:0]                  port_epoch
+    input logic                                                            clk,
+    input logic                                                            rst,
+    input logic        [ModuleWidth-1:0]                                   module_index,
+    input logic        [      Ports-1:0]                                   freed_valid,
+    input logic        [      Ports-1:0][ModuleWidth-1:0]                  freed_source,
+    input logic        [      Links-1:0]                                   lost_valid,
+    input logic        [      Links-1:0][  PortWidth-1:0]                  lost_port,
+    input logic        [      Links-1:0][ModuleWidth-1:0]                  lost_source,
+    input logic        [      Links-1:0]                                   arrived_valid,
+    input logic        [      Links-1:0][  PortWidth-1:0]                  arrived_port,
+    input logic        [      Links-1:0][ModuleWidth-1:0]                  arrived_source,
+    input credit_msg_t [      Ports-1:0]                                   message,
+    input logic        [      Ports-1:0][    Modules-1:0][CreditWidth-1:0] pending_count,
+    input logic        [      Ports-1:0][    Modules-1:0][CreditWidth-1:0] pair_occupancy,
+    input logic        [      Ports-1:0]                                   snapshot,
+    input logic        [      Ports-1:0][ EpochWidth-1:0]                  port_epoch
 );
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // module index tied at the top
+  a_index_range :
+  assert property (int'(module_index) < Modules);
+  a_index_stable :
+  assert property ($stable(module_index));
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     // well-formed credit messages, all zeros when idle
@@ -167,6 +174,7 @@ bind akm_credit_return akm_credit_return_checker #(
 ) u_credit_return_checker (
     .clk           (clk),
     .rst           (rst),
+    .module_index  (module_index),
     .freed_valid   (freed_valid),
     .freed_source  (freed_source),
     .lost_valid    (lost_valid),

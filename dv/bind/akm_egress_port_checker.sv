@@ -1,14 +1,15 @@
 module akm_egress_port_checker
   import akm_pkg::*;
 #(
+    parameter  int Modules        = 8,
     parameter  int Ports          = 8,
-    parameter  int ModuleIndex    = 0,
     parameter  int PortIndex      = 0,
     localparam int FifoDepth      = 16,
     localparam int FifoCountWidth = $clog2(FifoDepth) + 1
 ) (
     input logic                      clk,
     input logic                      rst,
+    input logic [   ModuleWidth-1:0] module_index,
     input logic                      m_axis_tvalid,
     input logic                      m_axis_tready,
     input logic [     BeatWidth-1:0] m_axis_tdata,
@@ -30,8 +31,6 @@ module akm_egress_port_checker
     input logic [  IndDataWidth-1:0] rsp_rdata
 );
 
-  localparam int FabricPort = ModuleIndex * Ports + PortIndex;
-
   // reset
   a_valid_low_in_reset :
   assert property (@(posedge clk) rst |-> !m_axis_tvalid);
@@ -39,6 +38,12 @@ module akm_egress_port_checker
   default clocking @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // module index tied at the top
+  a_index_range :
+  assert property (int'(module_index) < Modules);
+  a_index_stable :
+  assert property ($stable(module_index));
 
   // axi master holds a refused beat
   a_master_holds :
@@ -87,7 +92,7 @@ module akm_egress_port_checker
   logic addressed;
 
   assign addressed = req_valid && (req_addr[15:12] == IndEgress)
-      && (int'(req_addr[11:6]) == FabricPort);
+      && (int'(req_addr[11:6]) == int'(module_index) * Ports + PortIndex);
 
   a_answer_time :
   assert property (addressed |-> ##2 rsp_valid);
@@ -102,12 +107,13 @@ module akm_egress_port_checker
 endmodule
 
 bind akm_egress_port akm_egress_port_checker #(
-    .Ports      (Ports),
-    .ModuleIndex(ModuleIndex),
-    .PortIndex  (PortIndex)
+    .Modules  (Modules),
+    .Ports    (Ports),
+    .PortIndex(PortIndex)
 ) u_egress_port_checker (
     .clk          (clk),
     .rst          (rst),
+    .module_index (module_index),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .m_axis_tdata (m_axis_tdata),

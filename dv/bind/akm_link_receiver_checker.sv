@@ -7,6 +7,7 @@ module akm_link_receiver_checker
 ) (
     input logic                                     clk,
     input logic                                     rst,
+    input logic [   ModuleWidth-1:0]                module_index,
     input logic [SlotCycleWidth-1:0]                slot_cycle,
     input logic [     SlotWidth-1:0]                slot_number,
     input logic                                     notice_cycle,
@@ -33,6 +34,12 @@ module akm_link_receiver_checker
   default clocking @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // module index tied at the top
+  a_index_range :
+  assert property (int'(module_index) < Modules);
+  a_index_stable :
+  assert property ($stable(module_index));
 
   // one cell per link per slot, written at the writer phase in 8 consecutive beats
   a_first_at_phase :
@@ -123,6 +130,7 @@ bind akm_link_receiver akm_link_receiver_checker #(
 ) u_link_receiver_checker (
     .clk              (clk),
     .rst              (rst),
+    .module_index     (module_index),
     .slot_cycle       (slot_cycle),
     .slot_number      (slot_number),
     .notice_cycle     (notice_cycle),

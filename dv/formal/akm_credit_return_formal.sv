@@ -48,18 +48,18 @@ module akm_credit_return_formal
   assign control.ctrl = '0;
 
   akm_credit_return #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(0)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links)
   ) dut (
-      .clk    (clk),
-      .rst    (rst),
-      .freed  (freed),
-      .lost   (lost),
-      .arrived(arrived),
-      .control(control),
-      .credit (credit)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index('0),
+      .freed       (freed),
+      .lost        (lost),
+      .arrived     (arrived),
+      .control     (control),
+      .credit      (credit)
   );
 
   // start from reset

@@ -4,11 +4,12 @@ module akm_credit_return
     parameter  int Modules     = 8,
     parameter  int Ports       = 8,
     parameter  int Links       = 8,
-    parameter  int ModuleIndex = 0,
     localparam int SourceWidth = (Modules > 1) ? $clog2(Modules) : 1
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     akm_credit_event_if.consumer freed  [Ports],
     akm_credit_event_if.consumer lost   [Links],
@@ -16,10 +17,6 @@ module akm_credit_return
     akm_ctrl_if.unit             control,
     akm_credit_if.om             credit [Ports]
 );
-
-  if (ModuleIndex >= Modules) begin : g_index_check
-    $error("module %0d is outside the fabric", ModuleIndex);
-  end
 
   // a broadcast of slot t is answered in slot t + 5, which is S + 3
   localparam int SnapshotDelay = 5;
@@ -111,9 +108,9 @@ module akm_credit_return
       if (control.ctrl.resync_update) begin
         case (control.ctrl.resync_scope)
           ResyncAll: resync_hit[port] = 1'b1;
-          ResyncModule: resync_hit[port] = (int'(control.ctrl.resync_index) == ModuleIndex);
+          ResyncModule: resync_hit[port] = (int'(control.ctrl.resync_index) == int'(module_index));
           ResyncPort:
-          resync_hit[port] = (int'(control.ctrl.resync_index) == ModuleIndex * Ports + port);
+          resync_hit[port] = (int'(control.ctrl.resync_index) == int'(module_index) * Ports + port);
           default: resync_hit[port] = 1'b0;
         endcase
       end

@@ -3,13 +3,12 @@ module akm_egress_port
 #(
     parameter int Modules = 8,
     parameter int Ports = 8,
-    parameter int ModuleIndex = 0,
-    parameter int PortIndex = 0,
-    parameter logic [EventLocationWidth-1:0] Location =
-        EventLocationWidth'(ModuleIndex * Ports + PortIndex)
+    parameter int PortIndex = 0
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     output logic                 m_axis_tvalid,
     input  logic                 m_axis_tready,
@@ -23,12 +22,15 @@ module akm_egress_port
     akm_reg_if.slave             regs
 );
 
-  if ((ModuleIndex >= Modules) || (PortIndex >= Ports)) begin : g_index_check
-    $error("port %0d of module %0d is outside the fabric", PortIndex, ModuleIndex);
+  if (PortIndex >= Ports) begin : g_index_check
+    $error("port %0d is outside the %0d ports of the module", PortIndex, Ports);
+  end
+
+  if (Modules * Ports > 2 ** FabricPortWidth) begin : g_size_check
+    $error("%0d modules of %0d ports do not fit the fabric port number", Modules, Ports);
   end
 
   localparam int QueueWidth = (Ports > 1) ? $clog2(Ports) : 1;
-  localparam int FabricPort = ModuleIndex * Ports + PortIndex;
   localparam int FifoDepth = 16;
   localparam int FifoIndexWidth = $clog2(FifoDepth);
   localparam int FifoCountWidth = FifoIndexWidth + 1;
@@ -38,6 +40,10 @@ module akm_egress_port
   localparam int CountSentUser = 1;
   localparam int CountDiscarded = 2;
   localparam int Counters = 3;
+
+  logic [FabricPortWidth-1:0] fabric_port;
+
+  assign fabric_port = FabricPortWidth'(int'(module_index) * Ports + PortIndex);
 
   logic [SlotCycleWidth-1:0] slot_cycle;
   logic [     SlotWidth-1:0] slot_number;
@@ -191,7 +197,7 @@ module akm_egress_port
     end else begin
       events.valid                              <= cell_done && beat_bad;
       events.event_info.code                    <= EvEgressBadCell;
-      events.event_info.location                <= Location;
+      events.event_info.location                <= EventLocationWidth'(fabric_port);
       events.event_info.slot                    <= slot_number;
       events.event_info.detail                  <= '0;
       events.event_info.detail[8]               <= !beat_drop;
@@ -200,14 +206,14 @@ module akm_egress_port
   end
 
   akm_port_counters #(
-      .Counters  (Counters),
-      .IndSpace  (IndEgress),
-      .FabricPort(FabricPort)
+      .Counters(Counters),
+      .IndSpace(IndEgress)
   ) u_counters (
-      .clk      (clk),
-      .rst      (rst),
-      .increment(count_increment),
-      .regs     (regs)
+      .clk        (clk),
+      .rst        (rst),
+      .fabric_port(fabric_port),
+      .increment  (count_increment),
+      .regs       (regs)
   );
 
 endmodule

@@ -5,13 +5,12 @@ module akm_link_receiver
     parameter int Modules = 8,
     parameter int Ports = 8,
     parameter int Links = 8,
-    parameter int ModuleIndex = 0,
-    parameter int LinkIndex = 0,
-    parameter logic [EventLocationWidth-1:0] Location =
-        EventLocationWidth'(LinkIndex * MaxModules + ModuleIndex)
+    parameter int LinkIndex = 0
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     akm_link_if.rx               link,
     akm_notice_if.om             notices     [Modules],
@@ -35,6 +34,10 @@ module akm_link_receiver
   if (!LateCell && WriterPhase <= NoticeReceiveCycle) begin : g_notice_timing_check
     $error("link %0d takes beat 0 before its notices are stored", LinkIndex);
   end
+
+  logic [EventLocationWidth-1:0] location;
+
+  assign location = EventLocationWidth'(LinkIndex * MaxModules) + EventLocationWidth'(module_index);
 
   typedef logic [Modules-1:0] module_mask_t;
   typedef logic [Modules-1:0][PortWidth-1:0] module_port_t;
@@ -344,7 +347,7 @@ module akm_link_receiver
 
   always_comb begin
     kind_raise[KindCell]          = cell_bad_event;
-    kind_event[KindCell].location = Location;
+    kind_event[KindCell].location = location;
     kind_event[KindCell].slot     = slot_number;
     kind_event[KindCell].detail   = EventDetailWidth'({cell_port, cell_source});
     if (cell_sideband) kind_event[KindCell].code = EvLinkSideband;
@@ -353,20 +356,20 @@ module akm_link_receiver
 
     kind_raise[KindLost] = (lost_new != '0);
     kind_event[KindLost].code = EvLinkLost;
-    kind_event[KindLost].location = Location;
+    kind_event[KindLost].location = location;
     kind_event[KindLost].slot = slot_number;
     kind_event[KindLost].detail = EventDetailWidth'(lost_new);
 
     kind_raise[KindUnexpected] = unexpected || misaligned;
     kind_event[KindUnexpected].code = EvLinkUnexpected;
-    kind_event[KindUnexpected].location = Location;
+    kind_event[KindUnexpected].location = location;
     kind_event[KindUnexpected].slot = slot_number;
     kind_event[KindUnexpected].detail = EventDetailWidth'(link_side.source);
     kind_event[KindUnexpected].detail[8] = misaligned;
 
     kind_raise[KindDoubleClaim] = notice_cycle && (claim_count > 1);
     kind_event[KindDoubleClaim].code = EvNoticeParity;
-    kind_event[KindDoubleClaim].location = Location;
+    kind_event[KindDoubleClaim].location = location;
     kind_event[KindDoubleClaim].slot = slot_number;
     kind_event[KindDoubleClaim].detail = EventDetailWidth'(claim_now);
     kind_event[KindDoubleClaim].detail[8] = 1'b1;
@@ -374,7 +377,7 @@ module akm_link_receiver
     // every receiver sees the same notices, so only link 0 reports their parity
     kind_raise[KindNoticeParity] = (LinkIndex == 0) && notice_cycle && (notice_parity_bad != '0);
     kind_event[KindNoticeParity].code = EvNoticeParity;
-    kind_event[KindNoticeParity].location = Location;
+    kind_event[KindNoticeParity].location = location;
     kind_event[KindNoticeParity].slot = slot_number;
     kind_event[KindNoticeParity].detail = EventDetailWidth'(notice_parity_bad);
   end

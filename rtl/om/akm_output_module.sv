@@ -2,13 +2,13 @@ module akm_output_module
   import akm_pkg::*;
 #(
     parameter int Modules = 8,
-    parameter int Ports = 8,
-    parameter int Links = 8,
-    parameter int ModuleIndex = 0
+    parameter int Ports   = 8,
+    parameter int Links   = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic rst_sync,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   rst_sync,
+    input logic [ModuleWidth-1:0] module_index,
 
     output logic [Ports-1:0]                m_axis_tvalid,
     input  logic [Ports-1:0]                m_axis_tready,
@@ -16,9 +16,9 @@ module akm_output_module
     output logic [Ports-1:0]                m_axis_tlast,
     output logic [Ports-1:0]                m_axis_tuser,
 
-    akm_link_if.rx      link   [Links],
+    akm_link_if.rx      link   [  Links],
     akm_notice_if.om    notices[Modules],
-    akm_credit_if.om    credits[Ports],
+    akm_credit_if.om    credits[  Ports],
     akm_ctrl_if.unit    control,
     akm_event_if.source events,
     akm_reg_if.slave    regs
@@ -76,15 +76,14 @@ module akm_output_module
   // link receivers
   for (genvar link_index = 0; link_index < Links; link_index++) begin : g_receiver
     akm_link_receiver #(
-        .Modules    (Modules),
-        .Ports      (Ports),
-        .Links      (Links),
-        .ModuleIndex(ModuleIndex),
-        .LinkIndex  (link_index),
-        .Location   (EventLocationWidth'(link_index * MaxModules + ModuleIndex))
+        .Modules  (Modules),
+        .Ports    (Ports),
+        .Links    (Links),
+        .LinkIndex(link_index)
     ) u_link_receiver (
         .clk         (clk),
         .rst         (rst),
+        .module_index(module_index),
         .link        (link[link_index]),
         .notices     (notice_reg),
         .buffer_write(write_port[link_index]),
@@ -103,30 +102,29 @@ module akm_output_module
       .OutputMode       (1'b1),
       .WriterPhaseOffset(ImToOmLatency),
       .ReaderPhaseOffset(0),
-      .Location         (EventLocationWidth'(ModuleIndex)),
-      .IndSpace         (IndOmBuffer),
-      .IndInstance      (ModuleIndex)
+      .IndSpace         (IndOmBuffer)
   ) u_cell_buffer (
-      .clk       (clk),
-      .rst       (rst),
-      .write_port(write_port),
-      .read_port (read_port),
-      .status    (buffer_status),
-      .events    (unit_events[Links]),
-      .regs      (unit_regs[Ports])
+      .clk           (clk),
+      .rst           (rst),
+      .location      (EventLocationWidth'(module_index)),
+      .instance_index(module_index),
+      .write_port    (write_port),
+      .read_port     (read_port),
+      .status        (buffer_status),
+      .events        (unit_events[Links]),
+      .regs          (unit_regs[Ports])
   );
 
   // egress ports
   for (genvar port = 0; port < Ports; port++) begin : g_egress
     akm_egress_port #(
-        .Modules    (Modules),
-        .Ports      (Ports),
-        .ModuleIndex(ModuleIndex),
-        .PortIndex  (port),
-        .Location   (EventLocationWidth'(ModuleIndex * Ports + port))
+        .Modules  (Modules),
+        .Ports    (Ports),
+        .PortIndex(port)
     ) u_egress_port (
         .clk          (clk),
         .rst          (rst),
+        .module_index (module_index),
         .m_axis_tvalid(m_axis_tvalid[port]),
         .m_axis_tready(m_axis_tready[port]),
         .m_axis_tdata (m_axis_tdata[port]),
@@ -140,18 +138,18 @@ module akm_output_module
   end
 
   akm_credit_return #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(ModuleIndex)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links)
   ) u_credit_return (
-      .clk   (clk),
-      .rst   (rst),
-      .freed  (freed),
-      .lost   (lost),
-      .arrived(arrived),
-      .control(control),
-      .credit (credits)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index(module_index),
+      .freed       (freed),
+      .lost        (lost),
+      .arrived     (arrived),
+      .control     (control),
+      .credit      (credits)
   );
 
   // the buffer and the egress ports charge no cm and request no resync

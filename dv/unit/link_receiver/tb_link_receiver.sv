@@ -30,14 +30,14 @@ module tb_link_receiver
   akm_event_if events ();
 
   akm_link_receiver #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(ModuleIndex),
-      .LinkIndex  (LinkIndex)
+      .Modules  (Modules),
+      .Ports    (Ports),
+      .Links    (Links),
+      .LinkIndex(LinkIndex)
   ) u_dut (
       .clk         (clk),
       .rst         (rst),
+      .module_index(ModuleWidth'(ModuleIndex)),
       .link        (link),
       .notices     (notices),
       .buffer_write(buffer_write),
@@ -368,8 +368,8 @@ module tb_link_receiver
 
   function automatic link_side_t make_side(bit valid, bit first, int source, bit poison);
     link_side_t side;
-    side.valid = valid;
-    side.first = first;
+    side.valid  = valid;
+    side.first  = first;
     side.source = ModuleWidth'(source);
     side.poison = poison;
     side.parity = link_side_parity(side);
@@ -381,8 +381,8 @@ module tb_link_receiver
                                output int ports[Modules]);
     for (int s = 0; s < Modules; s++) begin
       for (int r = 0; r < Links; r++) begin
-        notice_valid[s][r] = (r == LinkIndex) ? (good[s] || (bad[s] && 1'($urandom_range(1))))
-            : 1'($urandom_range(1));
+        notice_valid[s][r] = (r == LinkIndex) ? (good[s] || (bad[s] && 1'($urandom_range(1)))) :
+            1'($urandom_range(1));
         notice_port[s][r] = PortWidth'($urandom_range(Ports - 1));
       end
       ports[s] = int'(notice_port[s][LinkIndex]);
@@ -452,16 +452,18 @@ module tb_link_receiver
     x = start + BeatZeroOffset;
     clear_plan();
     good = random_mask(3);
-    bad = ($urandom_range(4) == 0) ? random_mask(2) & ~good : '0;
+    bad  = ($urandom_range(4) == 0) ? random_mask(2) & ~good : '0;
     if (forced < 0) drive_notices(good, bad, ports);
 
     present = ($urandom_range(3) != 0);
-    source = (good != '0 && $urandom_range(4) != 0) ? lowest_source(good) : $urandom_range(Modules - 1);
+    source = (good != '0 && $urandom_range(4) != 0) ? lowest_source(good) :
+        $urandom_range(Modules - 1);
     if (good != '0 && good[source] && $urandom_range(1)) begin
       do source = $urandom_range(Modules - 1); while (!good[source]);
     end
     side_fault = side_fault_e'(($urandom_range(1) == 0) ? 0 : $urandom_range(4));
-    fault_beat = (side_fault == SideParity) ? $urandom_range(CellBeats - 1) : $urandom_range(1, CellBeats - 1);
+    fault_beat = (side_fault == SideParity) ? $urandom_range(CellBeats - 1) :
+        $urandom_range(1, CellBeats - 1);
     poison_beat = ($urandom_range(5) == 0) ? $urandom_range(CellBeats - 1) : -1;
     if (side_fault == SideValidLow && poison_beat == fault_beat) poison_beat = -1;
     crc_bad = ($urandom_range(5) == 0);
@@ -494,7 +496,8 @@ module tb_link_receiver
             SideParity: plan_side[at].parity = !plan_side[at].parity;
             SideValidLow: plan_side[at] = make_side(1'b0, 1'b0, source, 1'b0);
             SideFirstHigh: plan_side[at] = make_side(1'b1, 1'b1, source, b == poison_beat);
-            SideSource: plan_side[at] = make_side(1'b1, 1'b0, (source + 1) % Modules, b == poison_beat);
+            SideSource:
+            plan_side[at] = make_side(1'b1, 1'b0, (source + 1) % Modules, b == poison_beat);
             default: ;
           endcase
         end
@@ -520,7 +523,7 @@ module tb_link_receiver
         sideband = (side_fault != SideClean) || !good[source];
       end
       cells_expected.push_back('{tag: matched, queue: ports[matched],
-                                 bad: sideband || poison_beat >= 0 || crc_bad, beats: 0});
+                               bad: sideband || poison_beat >= 0 || crc_bad, beats: 0});
       arrived_expected.push_back('{source: matched, port: ports[matched]});
       lost = good & ~(Modules'(1) << matched);
       add_lost(x, lost, ports);
@@ -544,7 +547,7 @@ module tb_link_receiver
     if (forced < 0 && $urandom_range(2) == 0) begin
       int offset = $urandom_range(8, 14);
       int stray = $urandom_range(Modules - 1);
-      scenario_count[offset == 8 ? 3 : 4]++;
+      scenario_count[offset==8?3 : 4]++;
       plan_side[BeatZeroOffset+offset] = make_side(1'b1, 1'b1, stray, 1'b0);
       add_unexpected(x + offset, stray, offset != 8);
     end
@@ -609,8 +612,8 @@ module tb_link_receiver
 
     while (slot_cycle != SlotCycles - 1) @(negedge clk);
     @(negedge clk);
-    start = cycle_now;
-    good = '1;
+    start  = cycle_now;
+    good   = '1;
     source = $urandom_range(Modules - 1);
     for (int t = 0; t <= LatchCycles; t++) begin
       latch_side[t] = '0;
@@ -676,8 +679,8 @@ module tb_link_receiver
       lost_count = $countones(raise & model_pending & ~take);
       dropped_total += int'(events.dropped);
       if (events.valid !== (take != '0)) begin
-        fail($sformatf("cycle %0d: event valid %b, expected %b", cycle_now, events.valid,
-                       take != '0));
+        fail($sformatf("cycle %0d: event valid %b, expected %b", cycle_now, events.valid, take != '0
+             ));
       end else if (take != '0) begin
         event_t expected_info;
         expected_info = '0;
@@ -686,15 +689,21 @@ module tb_link_receiver
         end
         events_checked++;
         if (events.event_info !== expected_info) begin
-          fail($sformatf("cycle %0d: event %s detail %h slot %0d, expected %s detail %h slot %0d",
-                         cycle_now, events.event_info.code.name(), events.event_info.detail,
-                         events.event_info.slot, expected_info.code.name(),
-                         expected_info.detail, expected_info.slot));
+          fail($sformatf(
+               "cycle %0d: event %s detail %h slot %0d, expected %s detail %h slot %0d",
+               cycle_now,
+               events.event_info.code.name(),
+               events.event_info.detail,
+               events.event_info.slot,
+               expected_info.code.name(),
+               expected_info.detail,
+               expected_info.slot
+               ));
         end
       end
       if (int'(events.dropped) != lost_count) begin
-        fail($sformatf("cycle %0d: %0d events dropped, expected %0d", cycle_now,
-                       events.dropped, lost_count));
+        fail($sformatf(
+             "cycle %0d: %0d events dropped, expected %0d", cycle_now, events.dropped, lost_count));
       end
       for (int kind = 0; kind < EventKinds; kind++) begin
         if (raise[kind] && (!model_pending[kind] || take[kind])) begin
@@ -708,18 +717,25 @@ module tb_link_receiver
         fail($sformatf("cycle %0d: charge %h, expected %h", cycle_now, events.charge, charge));
       end
       if (events.resync_module !== resync_expected.exists(cycle_now)) begin
-        fail($sformatf("cycle %0d: resync_module %b, expected %b", cycle_now,
-                       events.resync_module, resync_expected.exists(cycle_now)));
+        fail($sformatf(
+             "cycle %0d: resync_module %b, expected %b",
+             cycle_now,
+             events.resync_module,
+             resync_expected.exists(
+                 cycle_now
+             )
+             ));
       end
       if (events.resync_ports !== '0) fail("resync_ports raised");
 
-      if (lost.valid) lost_seen.push_back('{source: int'(lost.source_module), port: int'(lost.port)});
+      if (lost.valid)
+        lost_seen.push_back('{source: int'(lost.source_module), port: int'(lost.port)});
       if (arrived.valid) begin
         arrived_seen.push_back('{source: int'(arrived.source_module), port: int'(arrived.port)});
       end
       if (buffer_write.valid && buffer_write.first) begin
         cells_seen.push_back('{tag: int'(buffer_write.tag), queue: int'(buffer_write.queue),
-                               bad: buffer_write.bad, beats: 1});
+                             bad: buffer_write.bad, beats: 1});
       end else if (buffer_write.valid) begin
         if (cells_seen.size() == 0 || cells_seen[$].beats >= CellBeats) begin
           fail($sformatf("cycle %0d: buffer write outside a cell", cycle_now));
@@ -733,15 +749,20 @@ module tb_link_receiver
 
   function automatic void compare_pairs(string what, pair_t seen_list[$], pair_t expected_list[$]);
     if (seen_list.size() != expected_list.size()) begin
-      fail($sformatf("%0d %s pulses, expected %0d", seen_list.size(), what,
-                     expected_list.size()));
+      fail($sformatf("%0d %s pulses, expected %0d", seen_list.size(), what, expected_list.size()));
     end
     foreach (expected_list[i]) begin
       if (i >= seen_list.size()) break;
       if (seen_list[i] != expected_list[i]) begin
-        fail($sformatf("%s pulse %0d: IM %0d port %0d, expected IM %0d port %0d", what, i,
-                       seen_list[i].source, seen_list[i].port, expected_list[i].source,
-                       expected_list[i].port));
+        fail($sformatf(
+             "%s pulse %0d: IM %0d port %0d, expected IM %0d port %0d",
+             what,
+             i,
+             seen_list[i].source,
+             seen_list[i].port,
+             expected_list[i].source,
+             expected_list[i].port
+             ));
       end
     end
   endfunction
@@ -755,10 +776,10 @@ module tb_link_receiver
     check_model();
     $display("tb: %0d slots with a bad notice and a double claim in the same cycle",
              both_notice_events);
-    $display("tb: %0d scenarios (unexpected %0d, written %0d, none %0d, aligned stray %0d, %s%0d, %s%0d)",
-             FaultScenarios, scenario_count[0], scenario_count[1], scenario_count[2],
-             scenario_count[3], "misaligned stray ", scenario_count[4], "storms ",
-             scenario_count[5]);
+    $display(
+        "tb: %0d scenarios (unexpected %0d, written %0d, none %0d, aligned stray %0d, %s%0d, %s%0d)",
+        FaultScenarios, scenario_count[0], scenario_count[1], scenario_count[2], scenario_count[3],
+        "misaligned stray ", scenario_count[4], "storms ", scenario_count[5]);
     for (int kind = 0; kind < 6; kind++) begin
       if (scenario_count[kind] == 0) fail($sformatf("scenario kind %0d never drawn", kind));
     end
@@ -788,25 +809,32 @@ module tb_link_receiver
     compare_pairs("lost", lost_seen, lost_expected);
     compare_pairs("arrived", arrived_seen, arrived_expected);
     if (cells_seen.size() != cells_expected.size()) begin
-      fail($sformatf("%0d cells written, expected %0d", cells_seen.size(),
-                     cells_expected.size()));
+      fail($sformatf("%0d cells written, expected %0d", cells_seen.size(), cells_expected.size()));
     end
     foreach (cells_expected[c]) begin
       if (c >= cells_seen.size()) break;
       if (cells_seen[c].tag != cells_expected[c].tag
           || cells_seen[c].queue != cells_expected[c].queue
           || cells_seen[c].bad !== cells_expected[c].bad || cells_seen[c].beats != CellBeats) begin
-        fail($sformatf("cell %0d: tag %0d queue %0d bad %b beats %0d, expected %0d %0d %b",
-                       c, cells_seen[c].tag, cells_seen[c].queue, cells_seen[c].bad,
-                       cells_seen[c].beats, cells_expected[c].tag, cells_expected[c].queue,
-                       cells_expected[c].bad));
+        fail($sformatf(
+             "cell %0d: tag %0d queue %0d bad %b beats %0d, expected %0d %0d %b",
+             c,
+             cells_seen[c].tag,
+             cells_seen[c].queue,
+             cells_seen[c].bad,
+             cells_seen[c].beats,
+             cells_expected[c].tag,
+             cells_expected[c].queue,
+             cells_expected[c].bad
+             ));
       end
     end
     $display("tb: %0d raises, %0d events checked, %0d dropped, %0d cells, %0d lost pulses",
              raise_total, events_checked, dropped_total, cells_seen.size(), lost_seen.size());
     if (events_checked + dropped_total != raise_total) begin
-      fail($sformatf("%0d events and %0d dropped for %0d raises", events_checked,
-                     dropped_total, raise_total));
+      fail($sformatf(
+           "%0d events and %0d dropped for %0d raises", events_checked, dropped_total, raise_total
+           ));
     end
   endtask
 
