@@ -190,8 +190,11 @@ Egress port
 
    * - port or parameter
      - meaning
-   * - ``Modules``, ``Ports``, ``ModuleIndex``, ``PortIndex``
-     - ``K``, ``N``, ``j`` and ``h``. The fabric port is ``p = j*N + h``.
+   * - ``Modules``, ``Ports``, ``PortIndex``
+     - ``K``, ``N`` and ``h``.
+   * - ``module_index``
+     - Input, the OM index ``j``, constant after reset. The fabric port is
+       ``p = j*N + h``.
    * - ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tdata``,
        ``m_axis_tlast``, ``m_axis_tuser``
      - AXI4-Stream master.
@@ -244,7 +247,7 @@ Events
 ~~~~~~
 
 One ``EvEgressBadCell`` per bad cell, in the cycle after its last beat
-arrives. Location is ``Location`` (``p`` by default). Detail bits 2:0 are the
+arrives. Location is ``p``. Detail bits 2:0 are the
 source IM and bit 8 is 1 when the cell leaves with ``tuser`` and 0 when it
 was dropped.
 
@@ -258,10 +261,10 @@ Link receiver
      - meaning
    * - ``Modules``, ``Ports``, ``Links``
      - ``K``, ``N`` and ``M``.
-   * - ``ModuleIndex``, ``LinkIndex``
-     - ``j`` and ``r``.
-   * - ``Location``
-     - Event location, ``{r, j}`` (``r*8 + j``) by default.
+   * - ``LinkIndex``
+     - ``r``.
+   * - ``module_index``
+     - Input, the OM index ``j``, constant after reset.
    * - ``link``
      - ``akm_link_if.rx`` from the output register of CM(r) for OM(j).
    * - ``notices[K]``
@@ -407,8 +410,8 @@ Events
      - Cycle 1, receiver ``r = 0`` only, when a notice has bad parity.
      - Bits 7:0 the mask of IMs with bad notice parity, bit 8 clear.
 
-Location is ``Location`` for all of them. The receiver has five kinds, each
-with one pending register: the cell faults (the first three rows, at most
+Location is ``{r, j}`` (``r*8 + j``) for all of them. The receiver has five
+kinds, each with one pending register: the cell faults (the first three rows, at most
 one per cell), ``EvLinkLost``, ``EvLinkUnexpected``, the double claim and
 the notice parity error. A bad notice and a double claim in one cycle
 are therefore both sent. One event leaves per cycle in the order of the table above, at
@@ -430,6 +433,8 @@ Credit return
 
    * - port
      - meaning
+   * - ``module_index``
+     - The OM index ``j``, constant after reset.
    * - ``freed[N]``
      - ``akm_credit_event_if.consumer`` from the egress ports. Bus ``h``
        belongs to port ``h``.

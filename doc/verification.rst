@@ -662,6 +662,9 @@ input register. It records the claims of the last two slots itself and
 asserts that every beat-0 cycle compares the cell with the claims of the
 data slot that the cell path latency gives for that cycle.
 
+The checkers of the link receiver, the egress port and the credit return
+assert that ``module_index`` is below ``K`` and does not change out of reset.
+
 Tests
 ~~~~~
 
