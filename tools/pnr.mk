@@ -4,7 +4,7 @@
 PNR_DIR       ?= $(abspath $(BUILD_DIR)/pnr)
 PNR_CORES     ?= 3
 PNR_BUILD     := crrd
-PNR_SIZE      := -G Modules=4 -G Ports=4 -G Links=4
+PNR_SIZE      := Modules=4 Ports=4 Links=4
 PNR_CONFIG    := $(abspath syn/config.mk)
 PNR_EQ_BUDGET ?= 3600
 PNR_IM_CAPACITY := 512
@@ -24,10 +24,16 @@ PNR_RESET_om  := rst_n: 0, rst_sync: 1
 PNR_RESET_top := rst_n: 0
 PNR_RESET_CYCLES := 8
 
-PNR_SOURCES_im  := -F rtl/akm_fabric.f $(PNR_SIZE) -G ModuleIndex=0 -G Scheme=$(SCHEME_$(PNR_BUILD)) \
-                   -G BufferCapacity=$(PNR_IM_CAPACITY)
-PNR_SOURCES_cm  := -F rtl/akm_fabric.f -G Modules=4 -G CentralIndex=0 -G Scheme=$(SCHEME_$(PNR_BUILD))
-PNR_SOURCES_om  := -F rtl/akm_fabric.f $(PNR_SIZE) -G ModuleIndex=0
+# Each unit is laid out once, with the parameters that the top gives every
+# instance of it, and its index is a pin that the top ties off.
+PNR_PARAMS_im   := $(PNR_SIZE) Scheme=$(SCHEME_$(PNR_BUILD)) BufferCapacity=$(PNR_IM_CAPACITY)
+PNR_PARAMS_cm   := Modules=4 Scheme=$(SCHEME_$(PNR_BUILD))
+PNR_PARAMS_om   := $(PNR_SIZE)
+PNR_SOURCES_im  := -F rtl/akm_fabric.f $(addprefix -G ,$(PNR_PARAMS_im))
+PNR_SOURCES_cm  := -F rtl/akm_fabric.f $(addprefix -G ,$(PNR_PARAMS_cm))
+PNR_SOURCES_om  := -F rtl/akm_fabric.f $(addprefix -G ,$(PNR_PARAMS_om))
+# The top's check takes each unit instance as a box named by its module and
+# parameters and compares the box pins, the tied index among them.
 PNR_SOURCES_top := -F rtl/builds/akm_$(PNR_BUILD).f -G N=4 -G M=4 -G K=4 -G ImCapacity=$(PNR_IM_CAPACITY) \
                    $(addprefix --blackbox ,$(PNR_BOXES)) --boxes-by-parameters
 
@@ -75,7 +81,8 @@ pnr-flow-%:
 pnr-flow-top:
 	@mkdir -p $(PNR_DIR)/top/flow $(PNR_DIR)/top/blocks
 	python3 syn/block_views.py $(PNR_DIR)/top/eq/in/ref.v.boxes $(PNR_DIR)/top/blocks \
-	  $(foreach unit,$(PNR_UNITS),$(PNR_TOP_$(unit))=$(PNR_DIR)/$(unit)/flow/results/asap7/akm_$(unit)/base)
+	  $(foreach unit,$(PNR_UNITS),$(PNR_TOP_$(unit))=$(PNR_DIR)/$(unit)/flow/results/asap7/akm_$(unit)/base \
+	    $(addprefix $(PNR_TOP_$(unit)):,$(PNR_PARAMS_$(unit))))
 	$(PNR_FLOW) LAYOUT_UNIT=top WORK_HOME=$(PNR_DIR)/top/flow \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/top/synth/akm_fabric.v \
 	  LAYOUT_BLOCK_LEFS="$$(cat $(PNR_DIR)/top/blocks/lefs)" \

@@ -36,9 +36,9 @@ synth-%:
 	  echo $$? >$(SYNTH_DIR)/$*/status; echo $$(( $$(date +%s) - start )) >$(SYNTH_DIR)/$*/seconds
 	@grep -h "^cells\|^registers" $(SYNTH_DIR)/$*/cells.rpt 2>/dev/null | sed 's/^/$*: /'
 
-# The same units alone, for a quicker look: IM(0), CM(0) and OM(0) with the
+# The same units alone, for a quicker look: the IM, CM and OM with the
 # fabric constraints on their own ports, and the top with the three as boxes.
-SYNTH_SIZE     := Modules=8 Ports=8 Links=8 ModuleIndex=0
+SYNTH_SIZE     := Modules=8 Ports=8 Links=8
 SYNTH_BOXES    := box=akm_input_module box=akm_central_module box=akm_output_module
 SYNTH_UNITS    := om $(foreach build,$(BUILDS),im_$(build) cm_$(build) top_$(build))
 
@@ -59,7 +59,7 @@ synth-unit-im_%:
 	$(call synth_unit,im_$*,akm_input_module,rtl/akm_fabric.f,$(SYNTH_SIZE) Scheme=$(SCHEME_$*))
 
 synth-unit-cm_%:
-	$(call synth_unit,cm_$*,akm_central_module,rtl/akm_fabric.f,Modules=8 CentralIndex=0 Scheme=$(SCHEME_$*))
+	$(call synth_unit,cm_$*,akm_central_module,rtl/akm_fabric.f,Modules=8 Scheme=$(SCHEME_$*))
 
 # The IM cell buffer alone at its full capacity.
 synth-unit-im_buffer:
