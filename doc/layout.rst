@@ -12,18 +12,21 @@ The whole 16-port build synthesizes to 1,208,746 cells (``make pnr-gate``),
 far past the 40,000 cells that one layout run can take here, so the layout
 runs unit by unit from one configuration and one constraint file:
 
-#. IM(0), CM(0) and OM(0), each laid out alone as a block with the fabric
-   constraints on its own ports.
+#. The IM, the CM and the OM, each laid out alone as a block with the
+   fabric constraints on its own ports.
 #. The top level (``akm_fabric`` with its CSR block, fault manager and reset
    stages), with the 12 unit instances as macros taken from the abstracts of
    those three layouts.
 
-The other module indices (IM(1) to IM(3), CM(1) to CM(3), OM(1) to OM(3))
-differ from index 0 only in constants that name the module (register
-decode, event locations and the source of credit messages). They are not
-laid out. In the top level each of them is placed as a copy of the index 0
-abstract under its own name, which has the same pins, size and timing
-model.
+The four instances of each unit have the same parameters. The index of an
+instance enters at an input pin (``module_index`` of the IM and OM,
+``central_index`` of the CM), which the top ties to a constant, so one layout
+of each unit serves all four instances. The equivalence check of a unit
+holds for every value of its index, because the index is an input there.
+Synthesis of the top names each unit box by its module and parameters, and
+``syn/block_views.py`` refuses a box whose parameters differ from those with
+which its unit was laid out. The equivalence check of the top compares the
+pins of every unit instance, the tied index among them.
 
 Buffer capacity
 ---------------
@@ -79,7 +82,8 @@ Flow
      - ``syn/check_layout.py``
    * - Equivalence of the routed netlist with the RTL of the unit.
      - ``tools/pnr.mk``
-   * - Abstracts of the units for the top level, one per instance name.
+   * - Abstracts of the units for the top level, one per unit box, each
+       checked against the parameters of its unit's layout.
      - ``syn/block_views.py``
    * - Sides of the port and fabric pins of the IM and OM laid out alone.
      - ``syn/unit_pins.tcl``
@@ -96,7 +100,8 @@ The timing corners are WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V,
 which both corners use. The clock is 2,500 ps (400 MHz) and every data port
 has separate minimum and maximum input and output delays, as described in
 the synthesis document under "Constraints". The units see those delays at
-their own ports.
+their own ports. Their index pins are false paths, because the top ties them
+to constants.
 
 In the top level the four IMs stand in a column at the left edge of the core
 and the four OMs in a column at the right edge, each centered in a quarter of
@@ -110,8 +115,9 @@ pins (``link``, ``sched``, ``notices`` and ``credits``) are put on the
 opposite side, which faces the middle of the die. Every unit pin is kept at
 least 5 routing tracks from the next one, which spreads the 1,444 fabric
 pins of the IM and the 1,232 of the OM along most of their side. The other
-pins (``control``, ``regs``, ``events``, clock and
-resets) are left to the pin placer.
+pins (``control``, ``regs``, ``events``, the index, clock and resets) are
+left to the pin placer. No signal runs between the index pins and another
+unit, as each of them is tied to a constant in the top.
 
 The IM is laid out at 32% utilization with a placement density of 0.50 and
 a 4 um halo round each RAM macro, against 40%, 0.55 and 2 um for the OM.

@@ -12,7 +12,7 @@ Each scheme is synthesized whole in one run (``make synth-crrd``,
 modules keep their boundaries, every other module is flattened into its
 parent, and each of the 24 module instances is built with its own
 parameters. A run took 17 to 56 minutes and about 5 GB with 3 or 4 threads
-on a shared machine. ``make synth-units`` builds IM(0), CM(0) and OM(0) of every scheme
+on a shared machine. ``make synth-units`` builds the IM, CM and OM of every scheme
 alone with the fabric constraints on their own ports, and the top level with
 the three modules as black boxes. The reports are written to
 ``build/synth/``, and the synthesis tool and its settings are described in
@@ -46,6 +46,11 @@ uses.
        and of the reset stage of each module. Their release is retimed by the
        synchronizer's three register stages, and the stages load 1 while the
        clear is released.
+   * - ``module_index``, ``central_index``
+     - false path
+     - The index inputs of the IM, OM and CM, which only a unit synthesized
+       or laid out alone has as ports. The top ties each of them to a
+       constant, so no path starts at them.
 
 No other timing exception is set.
 

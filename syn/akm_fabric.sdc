@@ -18,3 +18,12 @@ set_output_delay -clock clk -min $io_min [all_outputs]
 # release is taken through its own register stages, so no path from it is
 # timed.
 set_false_path -from [get_ports rst_n]
+
+# The index inputs of the units (module_index, central_index) are tied to
+# constants in the top, so no path ever starts at them. They are false paths
+# where a unit is laid out or synthesized alone. The whole fabric has no such
+# port, and the guard leaves it without the exception.
+set index_inputs [get_ports -quiet {module_index[*] central_index[*]}]
+if {[llength $index_inputs] > 0} {
+  set_false_path -from $index_inputs
+}

@@ -1,13 +1,17 @@
 #!/usr/bin/env python3
-"""Gives every unit instance of the top its abstract views.
+"""Gives every unit box of the top its abstract views.
 
-Usage: block_views.py BOXES OUT_DIR MODULE=RESULTS_DIR...
+Usage: block_views.py BOXES OUT_DIR MODULE=RESULTS_DIR MODULE:NAME=VALUE...
 
-Synthesis names each unit instance of the top by its parameters, such as
-akm_input_module__<hash>, and BOXES lists those names. Only index 0 of each
-unit is laid out, so each name gets a copy of that unit's LEF, per-corner
-Liberty models and GDS with the macro renamed. OUT_DIR receives the copies
-and the lists lefs, wc_libs, bc_libs and gds for the top's configuration.
+Synthesis names each unit box of the top by its module and parameters, such
+as akm_input_module__<hash>, and BOXES lists those names with the parameter
+values that the top gives them. Each unit is laid out once, with the
+parameters given as MODULE:NAME=VALUE, and its index is a pin that the top
+ties off. A box whose parameters differ from those of its unit's layout is
+refused, since that layout is not its RTL. Each box gets a copy of the LEF,
+per-corner Liberty models and GDS of its unit with the macro renamed.
+OUT_DIR receives the copies and the lists lefs, wc_libs, bc_libs and gds for
+the top's configuration.
 """
 
 import pathlib
@@ -16,7 +20,58 @@ import sys
 
 import klayout.db
 
-HEADER = re.compile(r"^// (\w+): (\w+) #\(")
+HEADER = re.compile(r"^// (\w+): (\w+)(?: #\((.*)\))?$")
+DECLARATION = re.compile(r"^module (\w+)\s*\(")
+ASSIGNMENT = re.compile(r"\.(\w+)\(([^()]*)\)")
+NUMBER = re.compile(r"^(?:(\d+)'(s?)([bodh]))?([0-9a-f_]+)$", re.I)
+BASES = {"b": 2, "o": 8, "d": 10, "h": 16}
+
+
+def parameter_value(text):
+    match = NUMBER.match(text.strip())
+    if not match:
+        sys.exit(f"block_views: unparsed parameter value {text}")
+    width, signed, base, digits = match.groups()
+    value = int(digits.replace("_", ""), BASES[base.lower()] if base else 10)
+    if signed and value >> (int(width) - 1):
+        value -= 1 << int(width)
+    return value
+
+
+def read_boxes(path):
+    """Returns each box name with its module and its given parameters."""
+    headers = {}
+    declared = []
+    for line in path.read_text().splitlines():
+        header = HEADER.match(line)
+        if header:
+            name, module, given = header.groups()
+            parameters = {key: parameter_value(value)
+                          for key, value in ASSIGNMENT.findall(given or "")}
+            headers[name] = (module, parameters)
+        declaration = DECLARATION.match(line)
+        if declaration:
+            declared.append(declaration.group(1))
+    # a box without a comment line is its module with no parameters given
+    return {name: headers.get(name, (name, {})) for name in declared}
+
+
+def read_units(words):
+    units = {}
+    parameters = {}
+    for word in words:
+        key, _, value = word.partition("=")
+        if not value:
+            sys.exit(f"block_views: unparsed argument {word}")
+        if ":" in key:
+            module, name = key.split(":", 1)
+            parameters.setdefault(module, {})[name] = parameter_value(value)
+        else:
+            units[key] = pathlib.Path(value)
+    for module in parameters:
+        if module not in units:
+            sys.exit(f"block_views: parameters given for {module}, which has no layout")
+    return {module: (results, parameters.get(module, {})) for module, results in units.items()}
 
 
 def rename_text(source, target, old, new, patterns, liberty=False):
@@ -45,21 +100,20 @@ def rename_gds(source, target, old, new):
 
 def main():
     if len(sys.argv) < 4:
-        sys.exit("usage: block_views.py BOXES OUT_DIR MODULE=RESULTS_DIR...")
-    boxes = pathlib.Path(sys.argv[1])
+        sys.exit("usage: block_views.py BOXES OUT_DIR MODULE=RESULTS_DIR MODULE:NAME=VALUE...")
+    boxes = read_boxes(pathlib.Path(sys.argv[1]))
     out = pathlib.Path(sys.argv[2])
-    units = dict(word.split("=", 1) for word in sys.argv[3:])
+    units = read_units(sys.argv[3:])
     out.mkdir(parents=True, exist_ok=True)
 
     lists = {"lefs": [], "wc_libs": [], "bc_libs": [], "gds": []}
-    for line in boxes.read_text().splitlines():
-        match = HEADER.match(line)
-        if not match:
-            continue
-        name, module = match.groups()
+    for name, (module, given) in boxes.items():
         if module not in units:
             sys.exit(f"block_views: no layout of {module} for {name}")
-        results = pathlib.Path(units[module])
+        results, laid_out = units[module]
+        if given != laid_out:
+            sys.exit(f"block_views: {name} is {module} with parameters {given}, "
+                     f"but its layout has {laid_out}")
         lef = out / f"{name}.lef"
         rename_text(results / f"{module}.lef", lef, module, name,
                     [r"^MACRO {}$", r"^  FOREIGN {} ", r"^END {}$"])
@@ -76,12 +130,13 @@ def main():
         gds = out / f"{name}.gds"
         rename_gds(results / "6_final.gds", gds, module, name)
         lists["gds"].append(gds)
+        print(f"block_views: {name} takes the layout of {module}")
 
     if not lists["lefs"]:
-        sys.exit(f"block_views: no boxes listed in {boxes}")
+        sys.exit(f"block_views: no boxes listed in {sys.argv[1]}")
     for key, paths in lists.items():
         (out / key).write_text(" ".join(str(path) for path in paths) + "\n")
-    print(f"block_views: {len(lists['lefs'])} unit instances")
+    print(f"block_views: {len(lists['lefs'])} unit boxes")
 
 
 if __name__ == "__main__":

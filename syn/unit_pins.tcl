@@ -6,6 +6,8 @@
 # ports. The fabric pins (links, schedule, notices and credits) go on the
 # side facing the middle of the die, where the CMs and the other column are.
 # The pin spacing of the flow spreads them along that whole side.
+# The index pins are left to the pin placer. The top ties them to constants,
+# so no signal runs between them and another unit.
 set outer_side [dict create akm_input_module left akm_output_module right]
 set inner_side [dict create akm_input_module right akm_output_module left]
 
