@@ -8,6 +8,13 @@ arbiter follows "Ocena wybranych algorytmów planowania przepływu pakietów w
 trzysekcyjnym polu Closa" (Kleban and Wieczorek, PWT 2005), section 3, for the
 output arbiters and the open grants.
 
+The module has the parameters ``Modules`` (``K``) and ``Scheme``. Its index
+``r`` is the input ``central_index``, which ``akm_fabric`` ties to a constant
+for each instance, so that one netlist and one layout serve every CM. The
+index must hold its value from the end of reset on. It reaches the mask bit,
+the masking charges, the event location, the register decode and the
+crossbar switch cycle through logic without a register stage.
+
 Central arbiter
 ---------------
 
@@ -17,6 +24,12 @@ Central arbiter
    * - port
      - type
      - content
+   * - ``central_index``
+     - ``logic [2:0]``
+     - Index ``r`` of the CM.
+   * - ``location``
+     - ``logic [9:0]``
+     - Event location of the CM, ``r`` in the central module.
    * - ``sched[K]``
      - ``akm_sched_if.cm``
      - Requests, grants and accepts of link LI(i,r), index ``i``.
@@ -34,8 +47,7 @@ Central arbiter
      - ``akm_reg_if.slave``
      - Indirect space 7, pointers P_C(r,j) of both sets.
 
-The parameters are ``Modules`` (``K``), ``CentralIndex`` (``r``), ``Scheme`` and
-``Location``, the event location of the CM.
+The parameters are ``Modules`` (``K``) and ``Scheme``.
 
 Phase 2 runs as a fixed pipeline inside the slot. Every step is registered.
 
@@ -163,8 +175,8 @@ lost event on ``events``, and the fault manager adds them up.
        accept valid, [8] accept open, [7:5] accept OM index, [4] accept parity
        bit, [2:0] IM ``i``
 
-Unlisted detail bits are zero. The location is the ``Location`` parameter,
-which is ``r`` in the fabric.
+Unlisted detail bits are zero. The location is the ``location`` input, which
+is ``r`` in the fabric.
 
 Pointer access
 ~~~~~~~~~~~~~~
@@ -188,6 +200,9 @@ Crossbar
    * - port
      - type
      - content
+   * - ``central_index``
+     - ``logic [2:0]``
+     - Index ``r`` of the CM.
    * - ``cfg``
      - ``akm_xbar_cfg_if.crossbar``
      - Per output ``j``: valid and the selected IM.
@@ -208,9 +223,13 @@ A cell of data slot ``s`` is on LI(i,r) with beat 0 in absolute cycle
 slot ``s`` during slot ``s``. The crossbar copies it in slot cycle 1 and makes
 the copy active at the end of slot cycle ``(r+2) mod 8``, so the new
 configuration is in force from slot cycle ``(r+3) mod 8``. For ``r`` of 5 and
-above the switch falls in slot ``s+1``, which the copy covers. Slot cycle 1 is
-the only copy point that works for every ``r`` from 0 to 7, and elaboration
-stops with an error if the package latencies change so that it no longer fits.
+above the switch falls in slot ``s+1``, which the copy covers. The load cycle
+is ``central_index`` plus a constant, taken modulo 8 by truncation, and is
+compared with the slot cycle of the crossbar's own slot timer. Slot cycle 1 is
+the only copy point that works for every ``r`` from 0 to 7. Elaboration checks
+it for every value that ``central_index`` can take (0 to 7, whatever the number
+of CMs in the build) and stops with an error if the package latencies change
+so that it no longer fits.
 
 After reset no output is configured, so every output carries zeros until the
 first configuration takes effect.
@@ -227,7 +246,8 @@ not at all, except by taken register writes, and that indirect answers come
 exactly two cycles after the request with the pointer of the addressed set.
 While masked, the arbiter holds no captured request, sends no grant and
 configures no crossbar output, and ``masked`` changes only at the slot
-boundary.
+boundary. Both checkers assert that ``central_index`` does not change after
+reset.
 The crossbar checker keeps the configurations of three data slots and checks
 that the one in force matches the capture window above in every cycle, and
 that every output equals the selected input of the previous cycle.

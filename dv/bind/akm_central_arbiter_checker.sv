@@ -1,13 +1,14 @@
 module akm_central_arbiter_checker
   import akm_pkg::*;
 #(
-    parameter  int Modules      = 8,
-    parameter  int CentralIndex = 0,
-    parameter  int Scheme       = 0,
-    localparam int IndexWidth   = (Modules > 1) ? $clog2(Modules) : 1
+    parameter  int Modules    = 8,
+    parameter  int Scheme     = 0,
+    localparam int IndexWidth = (Modules > 1) ? $clog2(Modules) : 1
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] central_index,
 
     input logic [SlotCycleWidth-1:0] slot_cycle,
 
@@ -41,6 +42,10 @@ module akm_central_arbiter_checker
   endclocking
 
   default disable iff (rst);
+
+  // index held from the end of reset
+  a_index_stable :
+  assert property (!$past(rst) |-> $stable(central_index));
 
   // Phase 2 of slot s reads pointer set (s-1) mod 2. The sets by number are rebuilt from the
   // active and standby registers.
@@ -205,8 +210,7 @@ module akm_central_arbiter_checker
   logic drained;
   int   disabled_slots;
 
-  assign addressed = req_valid && req_addr[15:12] == IndCentral
-      && int'(req_addr[10:8]) == CentralIndex;
+  assign addressed = req_valid && req_addr[15:12] == IndCentral && req_addr[10:8] == central_index;
 
   always_ff @(posedge clk) begin
     if (rst || sched_enable) disabled_slots <= 0;
@@ -365,12 +369,12 @@ module akm_central_arbiter_checker
 endmodule
 
 bind akm_central_arbiter akm_central_arbiter_checker #(
-    .Modules     (Modules),
-    .CentralIndex(CentralIndex),
-    .Scheme      (Scheme)
+    .Modules(Modules),
+    .Scheme (Scheme)
 ) u_central_arbiter_checker (
     .clk            (clk),
     .rst            (rst),
+    .central_index  (central_index),
     .slot_cycle     (slot_cycle),
     .request_in     (request_in),
     .grant_drive    (grant_drive),

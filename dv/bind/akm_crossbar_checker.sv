@@ -1,11 +1,12 @@
 module akm_crossbar_checker
   import akm_pkg::*;
 #(
-    parameter int Modules      = 8,
-    parameter int CentralIndex = 0
+    parameter int Modules = 8
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] central_index,
 
     input logic [SlotCycleWidth-1:0] slot_cycle,
 
@@ -20,13 +21,20 @@ module akm_crossbar_checker
     input link_side_t [Modules-1:0]                out_side
 );
 
-  localparam int SwitchCycle = (CentralIndex + ImToLinkLatency) % SlotCycles;
-  localparam bit SwitchInNextSlot = (CentralIndex + ImToLinkLatency) >= SlotCycles;
-
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (rst);
+
+  // index held from the end of reset
+  a_index_stable :
+  assert property (!$past(rst) |-> $stable(central_index));
+
+  int switch_cycle;
+  bit switch_in_next_slot;
+
+  assign switch_cycle = (int'(central_index) + ImToLinkLatency) % SlotCycles;
+  assign switch_in_next_slot = (int'(central_index) + ImToLinkLatency) >= SlotCycles;
 
   // configurations of the current and the two previous data slots
   logic [Modules-1:0]                  previous_valid;
@@ -56,8 +64,8 @@ module akm_crossbar_checker
   // the configuration of data slot s covers captures 8s+r+3 to 8s+r+10
   always_comb begin
     automatic int age;
-    if (SwitchInNextSlot) age = (int'(slot_cycle) >= SwitchCycle) ? 1 : 2;
-    else age = (int'(slot_cycle) >= SwitchCycle) ? 0 : 1;
+    if (switch_in_next_slot) age = (int'(slot_cycle) >= switch_cycle) ? 1 : 2;
+    else age = (int'(slot_cycle) >= switch_cycle) ? 0 : 1;
     case (age)
       0: begin
         in_force_valid  = cfg_valid;
@@ -84,7 +92,7 @@ module akm_crossbar_checker
       active_valid
   ) || !$stable(
       active_select
-  ) |-> int'(slot_cycle) == SwitchCycle);
+  ) |-> int'(slot_cycle) == switch_cycle);
 
   logic       [Modules-1:0][BeatWidth-1:0] selected_data;
   link_side_t [Modules-1:0]                selected_side;
@@ -128,11 +136,11 @@ module akm_crossbar_checker
 endmodule
 
 bind akm_crossbar akm_crossbar_checker #(
-    .Modules     (Modules),
-    .CentralIndex(CentralIndex)
+    .Modules(Modules)
 ) u_crossbar_checker (
     .clk          (clk),
     .rst          (rst),
+    .central_index(central_index),
     .slot_cycle   (slot_cycle),
     .cfg_valid    (cfg.valid),
     .cfg_select   (cfg.select),

@@ -47,17 +47,18 @@ module akm_central_arbiter_formal
   assign regs.req_wdata = req_wdata;
 
   akm_central_arbiter #(
-      .Modules     (Modules),
-      .CentralIndex(0),
-      .Scheme      (Scheme)
+      .Modules(Modules),
+      .Scheme (Scheme)
   ) dut (
-      .clk    (clk),
-      .rst    (rst),
-      .sched  (sched),
-      .xbar   (xbar),
-      .control(control),
-      .events (events),
-      .regs   (regs)
+      .clk          (clk),
+      .rst          (rst),
+      .central_index('0),
+      .location     ('0),
+      .sched        (sched),
+      .xbar         (xbar),
+      .control      (control),
+      .events       (events),
+      .regs         (regs)
   );
 
   // start from reset

@@ -1,20 +1,21 @@
 module akm_central_arbiter
   import akm_pkg::*;
 #(
-    parameter  int                            Modules      = 8,
-    parameter  int                            CentralIndex = 0,
-    parameter  int                            Scheme       = 0,
-    parameter  logic [EventLocationWidth-1:0] Location     = '0,
-    localparam int                            IndexWidth   = (Modules > 1) ? $clog2(Modules) : 1
+    parameter  int Modules    = 8,
+    parameter  int Scheme     = 0,
+    localparam int IndexWidth = (Modules > 1) ? $clog2(Modules) : 1
 ) (
     input logic clk,
     input logic rst,
 
-           akm_sched_if.cm         sched         [Modules],
-           akm_xbar_cfg_if.arbiter xbar,
-           akm_ctrl_if.unit        control,
-           akm_event_if.source     events,
-           akm_reg_if.slave        regs
+    input logic [       ModuleWidth-1:0] central_index,
+    input logic [EventLocationWidth-1:0] location,
+
+    akm_sched_if.cm         sched  [Modules],
+    akm_xbar_cfg_if.arbiter xbar,
+    akm_ctrl_if.unit        control,
+    akm_event_if.source     events,
+    akm_reg_if.slave        regs
 );
 
   localparam int OpenSplit = (Modules + 1) / 2;
@@ -123,11 +124,11 @@ module akm_central_arbiter
     end else if (slot_last) begin
       mask_staged_valid <= 1'b0;
       mask_next_valid <= mask_staged_valid | control.ctrl.mask_update;
-      mask_next <= control.ctrl.mask_update ? control.ctrl.mask_value[CentralIndex] : mask_staged;
+      mask_next <= control.ctrl.mask_update ? control.ctrl.mask_value[central_index] : mask_staged;
       if (mask_next_valid) masked <= mask_next;
     end else if (control.ctrl.mask_update) begin
       mask_staged_valid <= 1'b1;
-      mask_staged       <= control.ctrl.mask_value[CentralIndex];
+      mask_staged       <= control.ctrl.mask_value[central_index];
     end
   end
 
@@ -323,7 +324,7 @@ module akm_central_arbiter
   always_ff @(posedge clk) begin
     for (int im = 0; im < Modules; im++) begin
       link_event_info[im].code <= EvRequestParity;
-      link_event_info[im].location <= Location;
+      link_event_info[im].location <= location;
       link_event_info[im].slot <= slot_number;
       link_event_info[im].detail <= EventDetailWidth'({
         request_in[im].valid,
@@ -334,7 +335,7 @@ module akm_central_arbiter
       });
 
       link_event_info[Modules+im].code <= accept_bad[im] ? EvAcceptParity : EvAcceptMismatch;
-      link_event_info[Modules+im].location <= Location;
+      link_event_info[Modules+im].location <= location;
       link_event_info[Modules+im].slot <= slot_number;
       link_event_info[Modules+im].detail <= EventDetailWidth'({
         grant_issued[im].valid && !grant_issued[im].open && !accept_in[im].valid,
@@ -363,7 +364,7 @@ module akm_central_arbiter
 
     always_comb begin
       link_events[source].charge = '0;
-      link_events[source].charge[CentralIndex].message = ChargeWidth'((source >= Modules)
+      link_events[source].charge[central_index].message = ChargeWidth'((source >= Modules)
           && link_event_valid[source] && (link_event_info[source].code == EvAcceptMismatch)
           && link_event_info[source].detail[EventDetailWidth-1]);
     end
@@ -392,7 +393,7 @@ module akm_central_arbiter
   // indirect access, answered two cycles after the request
   assign reg_hit = regs.req_valid
       && (regs.req_addr[15:12] == IndCentral)
-      && (int'(regs.req_addr[RegInstanceLsb+:ModuleWidth]) == CentralIndex);
+      && (regs.req_addr[RegInstanceLsb+:ModuleWidth] == central_index);
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -2,12 +2,12 @@ module akm_central_module
   import akm_pkg::*;
 #(
     parameter int Modules = 8,
-    parameter int CentralIndex = 0,
-    parameter int Scheme = 0
+    parameter int Scheme  = 0
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic rst_sync,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   rst_sync,
+    input logic [ModuleWidth-1:0] central_index,
 
     akm_sched_if.cm     sched   [Modules],
     akm_link_if.rx      link_in [Modules],
@@ -29,29 +29,29 @@ module akm_central_module
   );
 
   akm_central_arbiter #(
-      .Modules     (Modules),
-      .CentralIndex(CentralIndex),
-      .Scheme      (Scheme),
-      .Location    (EventLocationWidth'(CentralIndex))
+      .Modules(Modules),
+      .Scheme (Scheme)
   ) u_central_arbiter (
-      .clk    (clk),
-      .rst    (rst),
-      .sched  (sched),
-      .xbar   (xbar_cfg),
-      .control(control),
-      .events (events),
-      .regs   (regs)
+      .clk          (clk),
+      .rst          (rst),
+      .central_index(central_index),
+      .location     (EventLocationWidth'(central_index)),
+      .sched        (sched),
+      .xbar         (xbar_cfg),
+      .control      (control),
+      .events       (events),
+      .regs         (regs)
   );
 
   akm_crossbar #(
-      .Modules     (Modules),
-      .CentralIndex(CentralIndex)
+      .Modules(Modules)
   ) u_crossbar (
-      .clk     (clk),
-      .rst     (rst),
-      .cfg     (xbar_cfg),
-      .link_in (link_in),
-      .link_out(link_out)
+      .clk          (clk),
+      .rst          (rst),
+      .central_index(central_index),
+      .cfg          (xbar_cfg),
+      .link_in      (link_in),
+      .link_out     (link_out)
   );
 
 endmodule

@@ -1,11 +1,12 @@
 module akm_crossbar
   import akm_pkg::*;
 #(
-    parameter int Modules      = 8,
-    parameter int CentralIndex = 0
+    parameter int Modules = 8
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] central_index,
 
     akm_xbar_cfg_if.crossbar cfg,
     akm_link_if.rx           link_in [Modules],
@@ -16,14 +17,20 @@ module akm_crossbar
   // slot s and made active at the end of cycle (switch - 1), which for a
   // late central index lies in slot s+1. Cycle 1 is the one copy point that
   // fits every central index from 0 to 7.
-  localparam int SwitchCycle = crossbar_switch_cycle(CentralIndex);
-  localparam int LoadCycle = (SwitchCycle + SlotCycles - 1) % SlotCycles;
   localparam int PendingCycle = 1;
-  localparam int LoadOffset = CentralIndex + ImToLinkLatency - 1;
   localparam int SelectSpan = 2 ** ModuleWidth;
 
-  if (LoadOffset <= PendingCycle || LoadOffset > PendingCycle + SlotCycles) begin : g_bad_phase
-    $error("crossbar copy point does not fit central index %0d", CentralIndex);
+  if (SlotCycles != 2 ** SlotCycleWidth) begin : g_bad_cycle_width
+    $error("crossbar switch cycle wraps by truncation and needs a power-of-two slot");
+  end
+
+  // every value the index port can take
+  for (genvar index = 0; index < 2 ** ModuleWidth; index++) begin : g_phase_check
+    localparam int LoadOffset = index + ImToLinkLatency - 1;
+
+    if (LoadOffset <= PendingCycle || LoadOffset > PendingCycle + SlotCycles) begin : g_bad_phase
+      $error("crossbar copy point does not fit central index %0d", index);
+    end
   end
 
   logic       [SlotCycleWidth-1:0]                  slot_cycle;
@@ -42,6 +49,8 @@ module akm_crossbar
   logic       [    SelectSpan-1:0][  BeatWidth-1:0] select_data;
   link_side_t [    SelectSpan-1:0]                  select_side;
 
+  logic       [SlotCycleWidth-1:0]                  load_cycle;
+
   akm_slot_timer u_slot_timer (
       .clk        (clk),
       .rst        (rst),
@@ -49,6 +58,9 @@ module akm_crossbar
       .slot_number(slot_number),
       .slot_last  (slot_last)
   );
+
+  // load one cycle ahead of the switch
+  assign load_cycle = crossbar_switch_cycle(central_index) - SlotCycleWidth'(1);
 
   // configuration copy and switch
   always_ff @(posedge clk) begin
@@ -62,7 +74,7 @@ module akm_crossbar
         pending_valid  <= cfg.valid;
         pending_select <= cfg.select;
       end
-      if (slot_cycle == SlotCycleWidth'(LoadCycle)) begin
+      if (slot_cycle == load_cycle) begin
         active_valid  <= pending_valid;
         active_select <= pending_select;
       end

@@ -102,45 +102,45 @@ package akm_pkg;
 
   // credit and resync reply message of one egress port
   typedef struct packed {
-    logic                    valid;
-    logic                    reply;
-    logic [ModuleWidth-1:0]  source;
-    logic [EpochWidth-1:0]   epoch;
-    logic [CreditWidth-1:0]  count;
-    logic                    parity;
+    logic                   valid;
+    logic                   reply;
+    logic [ModuleWidth-1:0] source;
+    logic [EpochWidth-1:0]  epoch;
+    logic [CreditWidth-1:0] count;
+    logic                   parity;
   } credit_msg_t;
 
   // error and statistics events
   typedef enum logic [5:0] {
-    EvNone            = 6'd0,
-    EvIngressFraming  = 6'd1,
-    EvIngressParity   = 6'd2,
-    EvIngressCrc      = 6'd3,
-    EvIngressDest     = 6'd4,
-    EvIngressLimit    = 6'd5,
-    EvBufferSbe       = 6'd8,
-    EvBufferDbe       = 6'd9,
-    EvBufferDoubleAlloc = 6'd10,
-    EvBufferDoubleFree  = 6'd11,
+    EvNone               = 6'd0,
+    EvIngressFraming     = 6'd1,
+    EvIngressParity      = 6'd2,
+    EvIngressCrc         = 6'd3,
+    EvIngressDest        = 6'd4,
+    EvIngressLimit       = 6'd5,
+    EvBufferSbe          = 6'd8,
+    EvBufferDbe          = 6'd9,
+    EvBufferDoubleAlloc  = 6'd10,
+    EvBufferDoubleFree   = 6'd11,
     EvBufferConservation = 6'd12,
-    EvBufferEmptyRead = 6'd13,
-    EvRequestParity   = 6'd16,
-    EvGrantParity     = 6'd17,
-    EvAcceptParity    = 6'd18,
-    EvAcceptMismatch  = 6'd19,
-    EvNoticeParity    = 6'd20,
-    EvCreditParity    = 6'd21,
-    EvLinkCrc         = 6'd24,
-    EvLinkSideband    = 6'd25,
-    EvLinkLost        = 6'd26,
-    EvLinkUnexpected  = 6'd27,
-    EvLinkPoison      = 6'd28,
-    EvEgressBadCell   = 6'd29,
-    EvWatchdog        = 6'd32,
-    EvResyncStart     = 6'd33,
-    EvResyncTimeout   = 6'd34,
-    EvCmMaskAuto      = 6'd35,
-    EvCmThreshold     = 6'd36
+    EvBufferEmptyRead    = 6'd13,
+    EvRequestParity      = 6'd16,
+    EvGrantParity        = 6'd17,
+    EvAcceptParity       = 6'd18,
+    EvAcceptMismatch     = 6'd19,
+    EvNoticeParity       = 6'd20,
+    EvCreditParity       = 6'd21,
+    EvLinkCrc            = 6'd24,
+    EvLinkSideband       = 6'd25,
+    EvLinkLost           = 6'd26,
+    EvLinkUnexpected     = 6'd27,
+    EvLinkPoison         = 6'd28,
+    EvEgressBadCell      = 6'd29,
+    EvWatchdog           = 6'd32,
+    EvResyncStart        = 6'd33,
+    EvResyncTimeout      = 6'd34,
+    EvCmMaskAuto         = 6'd35,
+    EvCmThreshold        = 6'd36
   } event_code_e;
 
   localparam int EventLocationWidth = 10;
@@ -205,15 +205,15 @@ package akm_pkg;
   localparam int IndDataWidth = 32;
 
   typedef enum logic [3:0] {
-    IndIngress    = 4'h1,
-    IndEgress     = 4'h2,
-    IndImBuffer   = 4'h3,
-    IndOmBuffer   = 4'h4,
-    IndVoq        = 4'h5,
-    IndMatcher    = 4'h6,
-    IndCentral    = 4'h7,
-    IndLink       = 4'h8,
-    IndFault      = 4'h9
+    IndIngress  = 4'h1,
+    IndEgress   = 4'h2,
+    IndImBuffer = 4'h3,
+    IndOmBuffer = 4'h4,
+    IndVoq      = 4'h5,
+    IndMatcher  = 4'h6,
+    IndCentral  = 4'h7,
+    IndLink     = 4'h8,
+    IndFault    = 4'h9
   } ind_space_e;
 
   function automatic logic request_parity(input request_t message);
@@ -242,9 +242,10 @@ package akm_pkg;
     return BeatIndexWidth'(slot_cycle - SlotCycleWidth'(phase));
   endfunction
 
-  // slot cycle at which central module r switches its crossbar
-  function automatic int crossbar_switch_cycle(input int central_index);
-    return (central_index + ImToLinkLatency) % SlotCycles;
+  // slot cycle at which central module r switches its crossbar, modulo 8 by truncation
+  function automatic logic [SlotCycleWidth-1:0] crossbar_switch_cycle(
+      input logic [ModuleWidth-1:0] central_index);
+    return SlotCycleWidth'(central_index) + SlotCycleWidth'(ImToLinkLatency);
   endfunction
 
   // om write phase of cm link r
