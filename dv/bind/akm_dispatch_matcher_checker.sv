@@ -4,7 +4,6 @@ module akm_dispatch_matcher_checker
     parameter  int Modules          = 8,
     parameter  int Ports            = 8,
     parameter  int Links            = 8,
-    parameter  int ModuleIndex      = 0,
     parameter  int Scheme           = 0,
     localparam int Queues           = Modules * Ports,
     localparam int QueueIndexWidth  = (Queues > 1) ? $clog2(Queues) : 1,
@@ -16,6 +15,8 @@ module akm_dispatch_matcher_checker
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     input logic [SlotCycleWidth-1:0] slot_cycle,
     input logic                      phase1_set,
@@ -59,6 +60,11 @@ module akm_dispatch_matcher_checker
 
   default disable iff (rst);
 
+  // The matcher decodes its index in register addresses only, where an index past the module
+  // count is harmless, so only stability is asserted.
+  a_index_stable :
+  assert property (!rst ##1 !rst |-> $stable(module_index));
+
   // request pipeline of the indirect access
   typedef struct packed {
     logic                    valid;
@@ -75,7 +81,7 @@ module akm_dispatch_matcher_checker
   logic    addressed;
 
   assign addressed = req_valid && req_addr[15:12] == IndMatcher
-      && req_addr[10:8] == 3'(ModuleIndex);
+      && req_addr[10:8] == 3'(module_index);
 
   always_comb begin
     request_now.valid = addressed;
@@ -538,14 +544,14 @@ module akm_dispatch_matcher_checker
 endmodule
 
 bind akm_dispatch_matcher akm_dispatch_matcher_checker #(
-    .Modules    (Modules),
-    .Ports      (Ports),
-    .Links      (Links),
-    .ModuleIndex(ModuleIndex),
-    .Scheme     (Scheme)
+    .Modules(Modules),
+    .Ports  (Ports),
+    .Links  (Links),
+    .Scheme (Scheme)
 ) u_dispatch_matcher_checker (
     .clk          (clk),
     .rst          (rst),
+    .module_index (module_index),
     .slot_cycle   (slot_cycle),
     .phase1_set   (phase1_set),
     .eligible     (match.eligible),

@@ -1,13 +1,13 @@
 module akm_ingress_port_checker
   import akm_pkg::*;
 #(
-    parameter int Modules     = 8,
-    parameter int Ports       = 8,
-    parameter int ModuleIndex = 0,
-    parameter int PortIndex   = 0
+    parameter int Modules   = 8,
+    parameter int Ports     = 8,
+    parameter int PortIndex = 0
 ) (
     input logic                                     clk,
     input logic                                     rst,
+    input logic [   ModuleWidth-1:0]                module_index,
     input logic                                     s_axis_tvalid,
     input logic                                     s_axis_tready,
     input logic [     BeatWidth-1:0]                s_axis_tdata,
@@ -37,7 +37,9 @@ module akm_ingress_port_checker
     input logic [  IndDataWidth-1:0]                rsp_rdata
 );
 
-  localparam int FabricPort = ModuleIndex * Ports + PortIndex;
+  int fabric_port;
+
+  assign fabric_port = int'(module_index) * Ports + PortIndex;
 
   // reset
   a_ready_low_in_reset :
@@ -46,6 +48,12 @@ module akm_ingress_port_checker
   default clocking @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // module index tied off below the module count
+  a_index_in_range :
+  assert property (!$isunknown(module_index) && int'(module_index) < Modules);
+  a_index_stable :
+  assert property (!rst ##1 !rst |-> $stable(module_index));
 
   // axi source holds a refused beat
   a_source_holds :
@@ -90,7 +98,7 @@ module akm_ingress_port_checker
   logic addressed;
 
   assign addressed = req_valid && (req_addr[15:12] == IndIngress)
-      && (int'(req_addr[11:6]) == FabricPort);
+      && (int'(req_addr[11:6]) == fabric_port);
 
   a_answer_time :
   assert property (addressed |-> ##2 rsp_valid);
@@ -104,13 +112,13 @@ module akm_ingress_port_checker
 endmodule
 
 bind akm_ingress_port akm_ingress_port_checker #(
-    .Modules    (Modules),
-    .Ports      (Ports),
-    .ModuleIndex(ModuleIndex),
-    .PortIndex  (PortIndex)
+    .Modules  (Modules),
+    .Ports    (Ports),
+    .PortIndex(PortIndex)
 ) u_ingress_port_checker (
     .clk           (clk),
     .rst           (rst),
+    .module_index  (module_index),
     .s_axis_tvalid (s_axis_tvalid),
     .s_axis_tready (s_axis_tready),
     .s_axis_tdata  (s_axis_tdata),

@@ -4,13 +4,14 @@ module akm_voq_manager_checker
     parameter  int Modules        = 8,
     parameter  int Ports          = 8,
     parameter  int Links          = 8,
-    parameter  int ModuleIndex    = 0,
     parameter  int OccupancyWidth = 10,
     parameter  int InflightWidth  = 2,
     localparam int Queues         = Modules * Ports
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     input logic [SlotCycleWidth-1:0] slot_cycle,
 
@@ -64,6 +65,12 @@ module akm_voq_manager_checker
   endclocking
 
   default disable iff (rst);
+
+  // module index tied off below the module count
+  a_index_in_range :
+  assert property (!$isunknown(module_index) && int'(module_index) < Modules);
+  a_index_stable :
+  assert property (!rst ##1 !rst |-> $stable(module_index));
 
   function automatic logic [Links-1:0] match_hits(input logic [Links-1:0][VoqWidth-1:0] voqs,
                                                   input logic [VoqWidth-1:0] v);
@@ -245,7 +252,7 @@ module akm_voq_manager_checker
   // indirect answer two cycles after an addressed request
   logic addressed;
 
-  assign addressed = req_valid && req_target[7:4] == IndVoq && req_target[3:0] == 4'(ModuleIndex);
+  assign addressed = req_valid && req_target[7:4] == IndVoq && req_target[3:0] == 4'(module_index);
 
   a_answer_time :
   assert property (addressed |-> ##2 rsp_valid);
@@ -260,12 +267,12 @@ bind akm_voq_manager akm_voq_manager_checker #(
     .Modules       (Modules),
     .Ports         (Ports),
     .Links         (Links),
-    .ModuleIndex   (ModuleIndex),
     .OccupancyWidth(OccupancyWidth),
     .InflightWidth (InflightWidth)
 ) u_voq_manager_checker (
     .clk             (clk),
     .rst             (rst),
+    .module_index    (module_index),
     .slot_cycle      (slot_cycle),
     .occupancy_count (occupancy_count),
     .inflight_count  (inflight_count),

@@ -26,11 +26,11 @@ bind akm_fault_masking akm_mask_cover u_mask_cover (
 );
 
 bind akm_voq_resync akm_resync_cover #(
-    .Queues     (Queues),
-    .ModuleIndex(ModuleIndex)
+    .Queues(Queues)
 ) u_resync_cover (
     .clk            (clk),
     .rst            (rst),
+    .module_index   (module_index),
     .slot_last      (slot_last),
     .resync_update  (resync_update),
     .resync_scope   (resync_scope),

@@ -1,11 +1,12 @@
 module akm_resync_cover
   import akm_pkg::*;
 #(
-    parameter int Queues = 64,
-    parameter int ModuleIndex = 0
+    parameter int Queues = 64
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     input logic                                       slot_last,
     input logic                                       resync_update,
@@ -32,7 +33,7 @@ module akm_resync_cover
   always_comb begin
     for (int v = 0; v < Queues; v++) begin
       message_ours[v] = credit_message[v].valid &&
-          (credit_message[v].source == ModuleWidth'(ModuleIndex)) &&
+          (credit_message[v].source == module_index) &&
           (credit_parity(credit_message[v]) == credit_message[v].parity);
       credit_while_frozen[v] = message_ours[v] && !credit_message[v].reply && voq_frozen[v];
       stale_epoch[v] = message_ours[v] && (credit_message[v].epoch != epoch[v]);

@@ -112,14 +112,15 @@ module akm_credit_pair_formal
   assign matcher_regs.req_wdata      = req_wdata;
 
   akm_voq_manager #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(Source),
-      .Scheme     (Scheme)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) im (
       .clk          (clk),
       .rst          (rst),
+      .module_index (ModuleWidth'(Source)),
+      .location     ('0),
       .admit        (admit),
       .buffer_status(buffer_status),
       .match        (match),
@@ -133,32 +134,32 @@ module akm_credit_pair_formal
   );
 
   akm_dispatch_matcher #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(Source),
-      .Scheme     (Scheme)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) matcher (
-      .clk    (clk),
-      .rst    (rst),
-      .match  (match),
-      .control(control),
-      .regs   (matcher_regs)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index(ModuleWidth'(Source)),
+      .match       (match),
+      .control     (control),
+      .regs        (matcher_regs)
   );
 
   akm_credit_return #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(0)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links)
   ) om (
-      .clk    (clk),
-      .rst    (rst),
-      .freed  (freed),
-      .lost   (lost),
-      .arrived(arrived),
-      .control(control),
-      .credit (om_bus)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index('0),
+      .freed       (freed),
+      .lost        (lost),
+      .arrived     (arrived),
+      .control     (control),
+      .credit      (om_bus)
   );
 
   // start from reset

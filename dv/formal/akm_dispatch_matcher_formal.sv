@@ -58,17 +58,17 @@ module akm_dispatch_matcher_formal
   assign regs.req_wdata = req_wdata;
 
   akm_dispatch_matcher #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(0),
-      .Scheme     (Scheme)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) dut (
-      .clk    (clk),
-      .rst    (rst),
-      .match  (match),
-      .control(control),
-      .regs   (regs)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index('0),
+      .match       (match),
+      .control     (control),
+      .regs        (regs)
   );
 
   // start from reset

@@ -53,17 +53,17 @@ module akm_dispatch_matcher_progress_formal
   assign regs.req_wdata = '0;
 
   akm_dispatch_matcher #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(0),
-      .Scheme     (Scheme)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) dut (
-      .clk    (clk),
-      .rst    (rst),
-      .match  (match),
-      .control(control),
-      .regs   (regs)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index('0),
+      .match       (match),
+      .control     (control),
+      .regs        (regs)
   );
 
   // reset once, then a fixed watched VOQ

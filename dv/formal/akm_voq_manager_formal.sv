@@ -79,14 +79,15 @@ module akm_voq_manager_formal
   assign matcher_regs.req_wdata      = req_wdata;
 
   akm_voq_manager #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(0),
-      .Scheme     (Scheme)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) dut (
       .clk          (clk),
       .rst          (rst),
+      .module_index ('0),
+      .location     ('0),
       .admit        (admit),
       .buffer_status(buffer_status),
       .match        (match),
@@ -100,17 +101,17 @@ module akm_voq_manager_formal
   );
 
   akm_dispatch_matcher #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(0),
-      .Scheme     (Scheme)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) matcher (
-      .clk    (clk),
-      .rst    (rst),
-      .match  (match),
-      .control(control),
-      .regs   (matcher_regs)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index('0),
+      .match       (match),
+      .control     (control),
+      .regs        (matcher_regs)
   );
 
   // start from reset

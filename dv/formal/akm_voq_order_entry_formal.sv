@@ -37,13 +37,13 @@ module akm_voq_order_entry_formal
   assign regs.req_wdata             = '0;
 
   akm_ingress_port #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .ModuleIndex(0),
-      .PortIndex  (PortIndex)
+      .Modules  (Modules),
+      .Ports    (Ports),
+      .PortIndex(PortIndex)
   ) dut (
       .clk          (clk),
       .rst          (rst),
+      .module_index ('0),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),

@@ -59,13 +59,13 @@ module akm_voq_order_formal
       .Modules       (Modules),
       .Ports         (Ports),
       .Links         (Links),
-      .ModuleIndex   (0),
       .Scheme        (Scheme),
       .BufferCapacity(BufferCapacity)
   ) dut (
       .clk          (clk),
       .rst_n        (1'b1),
       .rst_sync     (rst_sync),
+      .module_index ('0),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),

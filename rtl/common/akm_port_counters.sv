@@ -3,11 +3,12 @@ module akm_port_counters
 #(
     parameter int Counters = 1,
     parameter logic [3:0] IndSpace = 4'h1,
-    parameter int FabricPort = 0,
     localparam int ItemWidth = 6
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [FabricPortWidth-1:0] fabric_port,
 
     input logic [Counters-1:0] increment,
 
@@ -47,7 +48,7 @@ module akm_port_counters
       regs.rsp_rdata <= '0;
     end else begin
       reg_hit        <= regs.req_valid && (regs.req_addr[15:12] == IndSpace)
-          && (int'(regs.req_addr[11:6]) == FabricPort);
+          && (regs.req_addr[11:6] == fabric_port);
       regs.rsp_valid <= reg_hit;
       regs.rsp_error <= reg_hit && (reg_write || (int'(reg_item) >= Counters));
       regs.rsp_rdata <= (reg_hit && !reg_write && (int'(reg_item) < Counters)) ? counter_value : '0;

@@ -1,15 +1,16 @@
 module akm_dispatch_matcher
   import akm_pkg::*;
 #(
-    parameter int Modules = 8,
-    parameter int Ports = 8,
-    parameter int Links = 8,
-    parameter int ModuleIndex = 0,
-    parameter int Scheme = 0,
-    localparam int Queues = Modules * Ports
+    parameter  int Modules = 8,
+    parameter  int Ports   = 8,
+    parameter  int Links   = 8,
+    parameter  int Scheme  = 0,
+    localparam int Queues  = Modules * Ports
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     akm_match_if.matcher match,
     akm_ctrl_if.unit     control,
@@ -53,14 +54,14 @@ module akm_dispatch_matcher
   // verilator lint_on UNUSEDSIGNAL
 
   akm_matcher_pointers #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(ModuleIndex),
-      .Scheme     (Scheme)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) u_pointers (
       .clk          (clk),
       .rst          (rst),
+      .module_index (module_index),
       .slot_last    (slot_last),
       .active_set   (phase1_set),
       .sched_enable (control.ctrl.sched_enable),

@@ -4,13 +4,12 @@ module akm_ingress_port
 #(
     parameter int Modules = 8,
     parameter int Ports = 8,
-    parameter int ModuleIndex = 0,
-    parameter int PortIndex = 0,
-    parameter logic [EventLocationWidth-1:0] Location =
-        EventLocationWidth'(ModuleIndex * Ports + PortIndex)
+    parameter int PortIndex = 0
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     input  logic                 s_axis_tvalid,
     output logic                 s_axis_tready,
@@ -23,12 +22,11 @@ module akm_ingress_port
     akm_reg_if.slave     regs
 );
 
-  if ((ModuleIndex >= Modules) || (PortIndex >= Ports)) begin : g_index_check
-    $error("port %0d of module %0d is outside the fabric", PortIndex, ModuleIndex);
+  if (PortIndex >= Ports) begin : g_index_check
+    $error("port %0d is outside the module", PortIndex);
   end
 
   localparam int StagingCells = 2;
-  localparam int FabricPort = ModuleIndex * Ports + PortIndex;
   localparam int EventQueueDepth = 2;
   localparam int VoqSpan = 2 ** VoqWidth;
 
@@ -60,6 +58,13 @@ module akm_ingress_port
 
   logic unused_timer;
   assign unused_timer = slot_last;
+
+  // fabric port and event location
+  logic [   FabricPortWidth-1:0] fabric_port;
+  logic [EventLocationWidth-1:0] location;
+
+  assign fabric_port = FabricPortWidth'(module_index * Ports + PortIndex);
+  assign location    = EventLocationWidth'(fabric_port);
 
   // staging storage and occupancy
   beat_t                           staging               [StagingCells] [CellBeats];
@@ -372,7 +377,7 @@ module akm_ingress_port
   logic   [    EventDroppedWidth-1:0] event_dropped;
 
   always_comb begin
-    check_event.location = Location;
+    check_event.location = location;
     check_event.detail   = check_header;
     check_event.slot     = slot_number;
     if (check_reason[CountFraming]) check_event.code = EvIngressFraming;
@@ -380,7 +385,7 @@ module akm_ingress_port
     else if (check_reason[CountCrc]) check_event.code = EvIngressCrc;
     else check_event.code = EvIngressDest;
     limit_event.code     = EvIngressLimit;
-    limit_event.location = Location;
+    limit_event.location = location;
     limit_event.detail   = EventDetailWidth'(candidate_voq);
     limit_event.slot     = slot_number;
   end
@@ -427,14 +432,14 @@ module akm_ingress_port
   assign events.resync_module = 1'b0;
 
   akm_port_counters #(
-      .Counters  (Counters),
-      .IndSpace  (IndIngress),
-      .FabricPort(FabricPort)
+      .Counters(Counters),
+      .IndSpace(IndIngress)
   ) u_counters (
-      .clk      (clk),
-      .rst      (rst),
-      .increment(count_increment),
-      .regs     (regs)
+      .clk        (clk),
+      .rst        (rst),
+      .fabric_port(fabric_port),
+      .increment  (count_increment),
+      .regs       (regs)
   );
 
 endmodule

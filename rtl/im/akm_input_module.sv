@@ -4,7 +4,6 @@ module akm_input_module
     parameter int Modules = 8,
     parameter int Ports = 8,
     parameter int Links = 8,
-    parameter int ModuleIndex = 0,
     parameter int Scheme = 0,
     parameter int BufferCapacity = ImCellCapacity,
     localparam int Queues = Modules * Ports
@@ -12,15 +11,16 @@ module akm_input_module
     input logic clk,
     input logic rst_n,
     input logic rst_sync,
+    input logic [ModuleWidth-1:0] module_index,
 
     input  logic [Ports-1:0]                s_axis_tvalid,
     output logic [Ports-1:0]                s_axis_tready,
     input  logic [Ports-1:0][BeatWidth-1:0] s_axis_tdata,
     input  logic [Ports-1:0]                s_axis_tlast,
 
-    akm_link_if.tx      link   [Links],
-    akm_sched_if.im     sched  [Links],
-    akm_notice_if.im    notices[Modules],
+    akm_link_if.tx      link   [        Links],
+    akm_sched_if.im     sched  [        Links],
+    akm_notice_if.im    notices[      Modules],
     akm_credit_if.im    credits[Modules*Ports],
     akm_ctrl_if.unit    control,
     akm_event_if.source events,
@@ -30,7 +30,6 @@ module akm_input_module
   localparam int BufferRowWidth = $clog2(BufferCapacity / 2);
   localparam int EventSources = Ports + 2;
   localparam int RegSlaves = Ports + 3;
-  localparam int VoqLocation = ModuleIndex * MaxPorts;
 
   akm_buf_wr_if #(
       .QueueWidth(VoqWidth),
@@ -52,7 +51,10 @@ module akm_input_module
   akm_reg_if unit_regs[RegSlaves] ();
   akm_ctrl_if unit_control ();
 
-  logic rst;
+  logic                          rst;
+  logic [EventLocationWidth-1:0] voq_location;
+
+  assign voq_location = EventLocationWidth'(module_index * MaxPorts);
 
   akm_reset_stage u_reset_stage (
       .clk     (clk),
@@ -83,14 +85,13 @@ module akm_input_module
   // ingress ports
   for (genvar port = 0; port < Ports; port++) begin : g_ingress
     akm_ingress_port #(
-        .Modules    (Modules),
-        .Ports      (Ports),
-        .ModuleIndex(ModuleIndex),
-        .PortIndex  (port),
-        .Location   (EventLocationWidth'(ModuleIndex * Ports + port))
+        .Modules  (Modules),
+        .Ports    (Ports),
+        .PortIndex(port)
     ) u_ingress_port (
         .clk          (clk),
         .rst          (rst),
+        .module_index (module_index),
         .s_axis_tvalid(s_axis_tvalid[port]),
         .s_axis_tready(s_axis_tready[port]),
         .s_axis_tdata (s_axis_tdata[port]),
@@ -103,15 +104,15 @@ module akm_input_module
   end
 
   akm_voq_manager #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(ModuleIndex),
-      .Scheme     (Scheme),
-      .Location   (EventLocationWidth'(VoqLocation))
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) u_voq_manager (
       .clk          (clk),
       .rst          (rst),
+      .module_index (module_index),
+      .location     (voq_location),
       .admit        (admit_port),
       .buffer_status(buffer_status),
       .match        (match),
@@ -125,17 +126,17 @@ module akm_input_module
   );
 
   akm_dispatch_matcher #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(ModuleIndex),
-      .Scheme     (Scheme)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) u_dispatch_matcher (
-      .clk    (clk),
-      .rst    (rst),
-      .match  (match),
-      .control(unit_control),
-      .regs   (unit_regs[Ports+1])
+      .clk         (clk),
+      .rst         (rst),
+      .module_index(module_index),
+      .match       (match),
+      .control     (unit_control),
+      .regs        (unit_regs[Ports+1])
   );
 
   akm_cell_buffer #(
@@ -147,17 +148,17 @@ module akm_input_module
       .OutputMode       (1'b0),
       .WriterPhaseOffset(0),
       .ReaderPhaseOffset(0),
-      .Location         (EventLocationWidth'(ModuleIndex)),
-      .IndSpace         (IndImBuffer),
-      .IndInstance      (ModuleIndex)
+      .IndSpace         (IndImBuffer)
   ) u_cell_buffer (
-      .clk       (clk),
-      .rst       (rst),
-      .write_port(write_port),
-      .read_port (read_port),
-      .status    (buffer_status),
-      .events    (unit_events[Ports+1]),
-      .regs      (unit_regs[Ports+2])
+      .clk           (clk),
+      .rst           (rst),
+      .location      (EventLocationWidth'(module_index)),
+      .instance_index(module_index),
+      .write_port    (write_port),
+      .read_port     (read_port),
+      .status        (buffer_status),
+      .events        (unit_events[Ports+1]),
+      .regs          (unit_regs[Ports+2])
   );
 
   // link registers
@@ -168,7 +169,7 @@ module akm_input_module
       side_next        = '0;
       side_next.valid  = read_port[link_index].valid;
       side_next.first  = read_port[link_index].first;
-      side_next.source = ModuleWidth'(ModuleIndex);
+      side_next.source = module_index;
       side_next.poison = read_port[link_index].bad;
       side_next.parity = link_side_parity(side_next);
       if (!read_port[link_index].valid) side_next = '0;

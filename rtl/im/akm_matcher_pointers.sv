@@ -4,7 +4,6 @@ module akm_matcher_pointers
     parameter int Modules = 8,
     parameter int Ports = 8,
     parameter int Links = 8,
-    parameter int ModuleIndex = 0,
     parameter int Scheme = 0,
     localparam int Queues = Modules * Ports,
     localparam int QueueIndexWidth = (Queues > 1) ? $clog2(Queues) : 1,
@@ -16,6 +15,8 @@ module akm_matcher_pointers
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     input logic                           slot_last,
     input logic                           active_set,
@@ -84,7 +85,7 @@ module akm_matcher_pointers
 
   assign addressed = regs.req_valid
       && (regs.req_addr[SpaceLsb+:4] == IndMatcher)
-      && (regs.req_addr[InstanceLsb+:ModuleWidth] == ModuleWidth'(ModuleIndex));
+      && (regs.req_addr[InstanceLsb+:ModuleWidth] == module_index);
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -1,15 +1,16 @@
 module akm_voq_events
   import akm_pkg::*;
 #(
-    parameter  int                            Modules     = 8,
-    parameter  int                            Ports       = 8,
-    parameter  int                            Links       = 8,
-    parameter  int                            ModuleIndex = 0,
-    parameter  logic [EventLocationWidth-1:0] Location    = '0,
-    localparam int                            Queues      = Modules * Ports
+    parameter  int Modules = 8,
+    parameter  int Ports   = 8,
+    parameter  int Links   = 8,
+    localparam int Queues  = Modules * Ports
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [       ModuleWidth-1:0] module_index,
+    input logic [EventLocationWidth-1:0] location,
 
     input logic [SlotWidth-1:0] slot_number,
 
@@ -33,22 +34,24 @@ module akm_voq_events
   localparam int ClassCredit = 1;
   localparam int ClassTimeout = 2;
   localparam int ClassWatchdog = 3;
-  localparam int WatchdogBase = ModuleIndex * MaxModules * MaxPorts;
   localparam int LinkLostWidth = $clog2(Links + 1);
   localparam int QueueLostWidth = $clog2(Queues + 1);
 
-  logic [         Classes-1:0]                      head_valid;
-  logic [         Classes-1:0]                      head_taken;
-  logic [         Classes-1:0][      SlotWidth-1:0] head_slot;
-  logic [  LinkIndexWidth-1:0]                      grant_index;
-  logic [EventDetailWidth-1:0]                      grant_detail;
-  logic [         Classes-1:0][QueueIndexWidth-1:0] queue_index;
-  logic [      ClassWidth-1:0]                      class_pointer;
-  logic                                             class_valid;
-  logic [         Classes-1:0]                      class_pick;
-  logic [      ClassWidth-1:0]                      class_index;
-  logic [   LinkLostWidth-1:0]                      grant_lost;
-  logic [         Classes-1:0][ QueueLostWidth-1:0] queue_lost;
+  logic [EventLocationWidth-1:0]                      watchdog_base;
+  logic [           Classes-1:0]                      head_valid;
+  logic [           Classes-1:0]                      head_taken;
+  logic [           Classes-1:0][      SlotWidth-1:0] head_slot;
+  logic [    LinkIndexWidth-1:0]                      grant_index;
+  logic [  EventDetailWidth-1:0]                      grant_detail;
+  logic [           Classes-1:0][QueueIndexWidth-1:0] queue_index;
+  logic [        ClassWidth-1:0]                      class_pointer;
+  logic                                               class_valid;
+  logic [           Classes-1:0]                      class_pick;
+  logic [        ClassWidth-1:0]                      class_index;
+  logic [     LinkLostWidth-1:0]                      grant_lost;
+  logic [           Classes-1:0][ QueueLostWidth-1:0] queue_lost;
+
+  assign watchdog_base = EventLocationWidth'(module_index * MaxModules * MaxPorts);
 
   // grant errors per link
   akm_voq_event_class #(
@@ -151,23 +154,22 @@ module akm_voq_events
     unique case (class_index)
       ClassWidth'(ClassGrant): begin
         event_next.code     = EvGrantParity;
-        event_next.location = Location + EventLocationWidth'(grant_index);
+        event_next.location = location + EventLocationWidth'(grant_index);
         event_next.detail   = grant_detail;
       end
       ClassWidth'(ClassCredit): begin
         event_next.code     = EvCreditParity;
         event_next.location = port_of_queue(queue_index[ClassCredit]);
-        event_next.detail   = EventDetailWidth'(ModuleIndex);
+        event_next.detail   = EventDetailWidth'(module_index);
       end
       ClassWidth'(ClassTimeout): begin
         event_next.code     = EvResyncTimeout;
         event_next.location = port_of_queue(queue_index[ClassTimeout]);
-        event_next.detail   = EventDetailWidth'(ModuleIndex);
+        event_next.detail   = EventDetailWidth'(module_index);
       end
       default: begin
         event_next.code = EvWatchdog;
-        event_next.location = EventLocationWidth'(WatchdogBase) +
-            EventLocationWidth'(queue_index[ClassWatchdog]);
+        event_next.location = watchdog_base + EventLocationWidth'(queue_index[ClassWatchdog]);
         event_next.detail = EventDetailWidth'(queue_index[ClassWatchdog]);
       end
     endcase

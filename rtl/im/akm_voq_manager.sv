@@ -1,16 +1,18 @@
 module akm_voq_manager
   import akm_pkg::*;
 #(
-    parameter int Modules = 8,
-    parameter int Ports = 8,
-    parameter int Links = 8,
-    parameter int ModuleIndex = 0,
-    parameter int Scheme = 0,
-    parameter logic [EventLocationWidth-1:0] Location = '0,
-    localparam int Queues = Modules * Ports
+    parameter  int Modules = 8,
+    parameter  int Ports   = 8,
+    parameter  int Links   = 8,
+    parameter  int Scheme  = 0,
+    localparam int Queues  = Modules * Ports
 ) (
     input logic clk,
     input logic rst,
+
+    // location of the grant errors of link 0
+    input logic [       ModuleWidth-1:0] module_index,
+    input logic [EventLocationWidth-1:0] location,
 
     akm_admit_if.manager      admit        [        Ports],
     akm_buf_status_if.monitor buffer_status,
@@ -144,12 +146,12 @@ module akm_voq_manager
   logic [Queues-1:0]                  timeout_expired;
 
   akm_voq_resync #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .ModuleIndex(ModuleIndex)
+      .Modules(Modules),
+      .Ports  (Ports)
   ) u_resync (
       .clk            (clk),
       .rst            (rst),
+      .module_index   (module_index),
       .slot_first     (slot_first),
       .slot_last      (slot_last),
       .resync_update  (control.ctrl.resync_update),
@@ -344,8 +346,8 @@ module akm_voq_manager
   always_comb begin
     for (int v = 0; v < Queues; v++) begin
       credit_error[v] = (credit_parity(credit_message[v]) != credit_message[v].parity) &
-          ((credit_message[v].source == ModuleWidth'(ModuleIndex)) |
-           ((ModuleIndex == 0) & (int'(credit_message[v].source) >= Modules)));
+          ((credit_message[v].source == module_index) |
+           ((module_index == '0) & (int'(credit_message[v].source) >= Modules)));
     end
   end
 
@@ -371,14 +373,14 @@ module akm_voq_manager
   charge_t [  MaxModules-1:0] event_charge;
 
   akm_voq_events #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(ModuleIndex),
-      .Location   (Location)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links)
   ) u_events (
       .clk               (clk),
       .rst               (rst),
+      .module_index      (module_index),
+      .location          (location),
       .slot_number       (slot_number),
       .grant_error       (grant_error),
       .grant_error_detail(grant_error_detail),
@@ -437,7 +439,7 @@ module akm_voq_manager
       read_voq   <= '0;
     end else begin
       read_hit   <= regs.req_valid & (regs.req_addr[15:12] == IndVoq) &
-          (regs.req_addr[11:8] == 4'(ModuleIndex));
+          (regs.req_addr[11:8] == 4'(module_index));
       read_error <= regs.req_write | (regs.req_addr[7:6] == 2'd3) |
           (int'(regs.req_addr[5:0]) >= Queues);
       read_kind <= regs.req_addr[7:6];

@@ -1,13 +1,14 @@
 module akm_voq_resync
   import akm_pkg::*;
 #(
-    parameter  int Modules     = 8,
-    parameter  int Ports       = 8,
-    parameter  int ModuleIndex = 0,
-    localparam int Queues      = Modules * Ports
+    parameter  int Modules = 8,
+    parameter  int Ports   = 8,
+    localparam int Queues  = Modules * Ports
 ) (
     input logic clk,
     input logic rst,
+
+    input logic [ModuleWidth-1:0] module_index,
 
     input logic slot_first,
     input logic slot_last,
@@ -83,7 +84,7 @@ module akm_voq_resync
   always_comb begin
     for (int v = 0; v < Queues; v++) begin
       message_good[v] = credit_message[v].valid &
-          (credit_message[v].source == ModuleWidth'(ModuleIndex)) &
+          (credit_message[v].source == module_index) &
           (credit_parity(credit_message[v]) == credit_message[v].parity) &
           (credit_message[v].epoch == epoch[v]);
       credit_take[v] = message_good[v] & !credit_message[v].reply & !voq_frozen[v];

@@ -30,17 +30,17 @@ module tb_dispatch_matcher
   akm_reg_if regs ();
 
   akm_dispatch_matcher #(
-      .Modules    (Modules),
-      .Ports      (Ports),
-      .Links      (Links),
-      .ModuleIndex(ModuleIndex),
-      .Scheme     (Scheme)
+      .Modules(Modules),
+      .Ports  (Ports),
+      .Links  (Links),
+      .Scheme (Scheme)
   ) u_dut (
-      .clk    (clk),
-      .rst    (rst),
-      .match  (match),
-      .control(control),
-      .regs   (regs)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index(ModuleWidth'(ModuleIndex)),
+      .match       (match),
+      .control     (control),
+      .regs        (regs)
   );
 
   // results

@@ -9,6 +9,7 @@ module eq_dispatch_matcher
 ) (
     input logic                                     clk,
     input logic                                     rst,
+    input logic  [   ModuleWidth-1:0]               module_index,
     input logic  [        Queues-1:0]               eligible,
     input logic  [         Links-1:0]               link_enable,
     input logic  [IterationWidth-1:0]               iterations_minus_one,
@@ -59,11 +60,12 @@ module eq_dispatch_matcher
       .Links  (Links),
       .Scheme (Scheme)
   ) u_gold (
-      .clk    (clk),
-      .rst    (rst),
-      .match  (match_gold),
-      .control(control),
-      .regs   (regs_gold)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index(module_index),
+      .match       (match_gold),
+      .control     (control),
+      .regs        (regs_gold)
   );
 
   akm_dispatch_matcher_mutant #(
@@ -72,11 +74,12 @@ module eq_dispatch_matcher
       .Links  (Links),
       .Scheme (Scheme)
   ) u_mutant (
-      .clk    (clk),
-      .rst    (rst),
-      .match  (match_mutant),
-      .control(control),
-      .regs   (regs_mutant)
+      .clk         (clk),
+      .rst         (rst),
+      .module_index(module_index),
+      .match       (match_mutant),
+      .control     (control),
+      .regs        (regs_mutant)
   );
 
   // both copies leave the same reset, then see the same inputs

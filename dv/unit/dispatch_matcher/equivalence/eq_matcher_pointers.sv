@@ -15,6 +15,7 @@ module eq_matcher_pointers
 ) (
     input logic                                  clk,
     input logic                                  rst,
+    input logic [ ModuleWidth-1:0]               module_index,
     input logic                                  slot_last,
     input logic                                  active_set,
     input logic                                  sched_enable,
@@ -53,6 +54,7 @@ module eq_matcher_pointers
   ) u_gold (
       .clk          (clk),
       .rst          (rst),
+      .module_index (module_index),
       .slot_last    (slot_last),
       .active_set   (active_set),
       .sched_enable (sched_enable),
@@ -72,6 +74,7 @@ module eq_matcher_pointers
   ) u_mutant (
       .clk          (clk),
       .rst          (rst),
+      .module_index (module_index),
       .slot_last    (slot_last),
       .active_set   (active_set),
       .sched_enable (sched_enable),
