@@ -56,9 +56,6 @@ Parameters
    * - ``Links``
      - 8
      - ``M``, links per IM (one per CM).
-   * - ``ModuleIndex``
-     - 0
-     - ``i``, the IM index, used for the indirect address.
    * - ``Scheme``
      - 0
      - 0 CRRD, 1 CMSD, 2 CRRD-OG. Scheme 2 builds the same matcher as
@@ -81,6 +78,10 @@ Ports
    * - ``rst``
      - input
      - Synchronous reset, active high.
+   * - ``module_index``
+     - input
+     - ``i``, the IM index, used for the indirect address. Constant after
+       reset.
    * - ``match``
      - ``akm_match_if.matcher``
      - Slot sample, link enables and iteration count in, matching out,
@@ -261,7 +262,7 @@ The pointers are read and written through indirect space 6.
    * - 11
      - pointer set
    * - 10:8
-     - IM index ``i`` (``ModuleIndex``)
+     - IM index ``i`` (``module_index``)
    * - 7:6
      - kind
    * - 5:0

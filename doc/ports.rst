@@ -48,12 +48,11 @@ Ingress port
 
    * - port or parameter
      - meaning
-   * - ``Modules``, ``Ports``
-     - ``K`` and ``N``.
-   * - ``ModuleIndex``, ``PortIndex``
-     - ``i`` and ``h``. The fabric port is ``p = i*N + h``.
-   * - ``Location``
-     - Event location, ``p`` by default.
+   * - ``Modules``, ``Ports``, ``PortIndex``
+     - ``K``, ``N`` and ``h``.
+   * - ``module_index``
+     - Input, the IM index ``i``, constant after reset. The fabric port is
+       ``p = i*N + h``.
    * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tdata``, ``s_axis_tlast``
      - AXI4-Stream slave.
    * - ``buffer_write``
@@ -170,10 +169,10 @@ Events
      - detail
    * - ``EvIngressFraming``, ``EvIngressParity``, ``EvIngressCrc``,
        ``EvIngressDest``
-     - ``Location``
+     - ``p``
      - Header bytes 0 (bits 7:0) and 1 (bits 15:8).
    * - ``EvIngressLimit``
-     - ``Location``
+     - ``p``
      - The VOQ ``v``.
 
 A check failure and a limit drop can happen in the same cycle. Events enter

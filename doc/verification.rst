@@ -664,6 +664,10 @@ data slot that the cell path latency gives for that cycle.
 
 The checkers of the link receiver, the egress port and the credit return
 assert that ``module_index`` is below ``K`` and does not change out of reset.
+The checkers of the ingress port and the VOQ manager assert the same of the
+IM index. The matcher checker asserts only that the index does not change,
+because the matcher decodes it in register addresses alone and its unit
+testbench ties indices of ``K`` or more.
 
 Tests
 ~~~~~

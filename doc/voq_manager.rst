@@ -45,12 +45,8 @@ Parameters
      - ``N``, ports per module (3 to 8)
    * - ``Links``
      - ``M``, central modules and links per IM (3 to 8)
-   * - ``ModuleIndex``
-     - ``i``, index of this IM
    * - ``Scheme``
      - 0 CRRD, 1 CMSD, 2 CRRD-OG
-   * - ``Location``
-     - event location base, ``8*i`` in the input module
 
 Ports
 -----
@@ -61,6 +57,12 @@ Ports
    * - port
      - modport
      - use
+   * - ``module_index``
+     - input
+     - ``i``, index of this IM, constant after reset
+   * - ``location``
+     - input
+     - event location base, ``8*i`` in the input module
    * - ``admit[N]``
      - ``akm_admit_if.manager``
      - admissions per ingress port and the blocked vector
@@ -442,7 +444,7 @@ on the bus at the earliest three cycles after its detection.
      - location
      - detail
    * - ``EvGrantParity``
-     - ``Location + r`` (``8*i + r``, so ``r`` is the location modulo 8)
+     - ``location + r`` (``8*i + r``, so ``r`` is the location modulo 8)
      - bits 7:6 reason (0 parity, 1 regular grant without a matching request,
        2 open grant without a request or outside CRRD-OG), bits 5:0 the grant
        message (valid, open, module, parity)
