@@ -10,8 +10,9 @@ module akm_voq_manager
     input logic clk,
     input logic rst,
 
+    input logic [ModuleWidth-1:0] module_index,
+
     // location of the grant errors of link 0
-    input logic [       ModuleWidth-1:0] module_index,
     input logic [EventLocationWidth-1:0] location,
 
     akm_admit_if.manager      admit        [        Ports],
