@@ -178,9 +178,12 @@ project decisions:
   matching after the scheduler is enabled, so pointers that must take effect
   at once are written to both sets.
 * In CRRD-OG the open grants of a slot take priority over the phase 1 that
-  runs in the same slot. A phase-1 match whose VOQ has no uncommitted cell or
-  no credit left after the open grants is dropped, and its link sends no
-  request. An open grant is taken only by a cell counted in the slot sample.
+  runs in the same slot. Open grants count the uncommitted cells and credits
+  of the slot sample, plus one of each for a request of the same VOQ lost in
+  that phase 2, and never a cell admitted after the sample. An open grant is
+  taken only by a VOQ with a cell and a credit so counted, and a phase-1
+  match of a VOQ that took an open grant is dropped, with no request sent,
+  when either count was 1.
 * A VOQ moves at most one cell per data slot.
 
 Each pair of IM ``i`` and egress port ``p`` owns 8 cells of the OM. A credit
@@ -252,7 +255,7 @@ until the addressed unit answers. ``pstrb`` and ``pprot`` are ignored, so
 every write is a whole-word write, and an access to an unmapped address
 completes with ``PSLVERR``. The register map, every field, the indirect spaces
 (counters, error log, link error counts and arbiter pointers) and the outcome
-of every kind of access are given in the register reference (``registers.rst``),
+of every kind of access are given in the register reference (Registers),
 which is part of this specification. The C header ``sw/akm_regs.h`` gives the
 same addresses and fields, and the testbenches take their addresses from it.
 
