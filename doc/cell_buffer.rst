@@ -45,15 +45,9 @@ Parameters
    * - ``ReaderPhaseOffset``
      - 0
      - Reader ``r`` has phase ``(r + ReaderPhaseOffset) mod 8``.
-   * - ``Location``
-     - 0
-     - Location field of every event.
    * - ``IndSpace``
      - 3
      - Indirect space of the counters.
-   * - ``IndInstance``
-     - 0
-     - Instance number within that space.
 
 The IM uses both offsets 0 and takes its capacity from the ``ImCapacity``
 parameter of ``akm_fabric`` (default ``ImCellCapacity``), so a smaller build
@@ -76,6 +70,12 @@ Ports
    * - ``rst``
      - input
      - Synchronous reset, active high.
+   * - ``location[9:0]``
+     - input
+     - Location field of every event, tied by the module (its index).
+   * - ``instance_index[2:0]``
+     - input
+     - Instance number within ``IndSpace``, tied by the module (its index).
    * - ``write_port[Writers]``
      - ``akm_buf_wr_if.buffer``
      - One per writer, parameters ``QueueWidth`` and ``TagWidth`` as the
@@ -336,7 +336,7 @@ A count reaches its counter within 4 cycles of the beat or operation that
 caused it.
 
 The counters are read through ``regs`` at ``req_addr[15:12] = IndSpace``,
-``req_addr[11:8] = IndInstance``, ``req_addr[7:4] = 0`` and
+``req_addr[11:8] = instance_index``, ``req_addr[7:4] = 0`` and
 ``req_addr[3:0] = item``. The buffer answers a request to its own space and
 instance exactly two cycles after ``req_valid`` with ``rsp_valid = 1``. A read
 of items 0 to 2 returns the counter with ``rsp_error = 0``. A write, or a read
@@ -344,7 +344,7 @@ of any other item, returns ``rsp_rdata = 0`` and ``rsp_error = 1`` and changes
 nothing. In every other cycle ``rsp_valid``, ``rsp_rdata`` and ``rsp_error``
 are 0.
 
-``events`` carries at most one event per cycle, with ``location = Location``.
+``events`` carries at most one event per cycle, with the ``location`` input in its location field.
 When several are raised in one cycle the first in the table below is sent and
 the others are lost. ``events.dropped`` gives the number lost in the cycle in
 which the sent event appears, and the fault manager adds it to the lost-event
