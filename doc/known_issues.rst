@@ -229,11 +229,6 @@ Weaknesses
   every cell reloads the register before it is read, and the equivalence
   check of the egress port alone cannot prove it without that read order as
   an assumption.
-* The reset assertions of the ingress and egress port checkers
-  (``a_ready_low_in_reset`` and ``a_valid_low_in_reset``) cannot fail,
-  because the ``default disable iff (rst)`` of their module also applies to
-  them. In a copy of the testbench, ``s_axis_tready`` or ``m_axis_tvalid``
-  forced high during reset was reported by the fabric checker only.
 * The link checks of the fabric checker do not catch a cell longer than 8
   beats. In a copy of the testbench, a beat forced onto LI(0,1) or LC(0,2)
   in an idle cycle right after the eighth beat of a cell was reported by no

@@ -31,9 +31,11 @@ module akm_egress_port_checker
     input logic [  IndDataWidth-1:0] rsp_rdata
 );
 
-  // reset
+  // reset, exempt from the default disable below. The check starts one cycle
+  // into the reset, because the valid register clears on the edge of rst,
+  // which a random start state with rst already high never has.
   a_valid_low_in_reset :
-  assert property (@(posedge clk) rst |-> !m_axis_tvalid);
+  assert property (@(posedge clk) disable iff (1'b0) rst |=> !m_axis_tvalid);
 
   default clocking @(posedge clk);
   endclocking

@@ -41,9 +41,9 @@ module akm_ingress_port_checker
 
   assign fabric_port = int'(module_index) * Ports + PortIndex;
 
-  // reset
+  // reset, exempt from the default disable below
   a_ready_low_in_reset :
-  assert property (@(posedge clk) rst |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !s_axis_tready);
 
   default clocking @(posedge clk);
   endclocking
