@@ -1438,7 +1438,8 @@ The target is met when all of the following hold:
 * total line coverage and total branch coverage are each 90% or more,
 * every cover bin that is not excluded was hit at least once,
 * every build built, every row expected to pass passed and wrote its data,
-  and every known-failure row failed (as in ``make test``),
+  and every known-failure row failed with its listed failure alone (as in
+  ``make test``),
 * every exclusion is well formed and matched a line or a bin.
 
 Files under ``rtl/`` that no ``cover`` row builds are listed with no data.
@@ -1446,7 +1447,7 @@ Files under ``rtl/`` that no ``cover`` row builds are listed with no data.
 Row selection
 ~~~~~~~~~~~~~
 
-Group ``cover`` holds every ``ci`` row at 16 ports or fewer, 146 rows in
+Group ``cover`` holds every ``ci`` row at 16 ports or fewer, 149 rows in
 all: the unit rows, the transaction model rows, the worked examples at
 ``N = M = K = 3``, and the rows of ``tb_fabric``, ``tb_registers``,
 ``tb_faults`` and ``tb_admission`` at ``N = M = K = 3`` or 4. They make 42

@@ -18,7 +18,7 @@ import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
-from run_tests import FAIL_LINE, PASS_LINE, parse_table  # noqa: E402
+from run_tests import FAIL_LINE, PASS_LINE, expected_failure, parse_table  # noqa: E402
 
 TARGET = 90.0
 VERILATE_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
@@ -431,9 +431,15 @@ def main():
             build.times["runs"] += seconds
             build.times["longest_run"] = max(build.times["longest_run"], seconds)
             if row["expect"] == "known-failure":
-                verdict = "UNEXPECTED PASS" if passed else "known failure"
-                counts["failed"] += passed
-                counts["known"] += not passed
+                timed_out = status == "timeout"
+                reason = None if passed else expected_failure(
+                    row, -1 if timed_out else status, timed_out, log.read_text(errors="replace"))
+                if passed:
+                    verdict = "UNEXPECTED PASS"
+                else:
+                    verdict = "known failure" if reason is None else f"FAIL ({reason})"
+                counts["failed"] += passed or reason is not None
+                counts["known"] += not passed and reason is None
             else:
                 verdict = "ok" if passed else f"FAIL ({status})"
                 counts["failed"] += not passed
