@@ -36,7 +36,7 @@ elab-%:
 	$(ELAB_CHECK_SCRIPT) $(TOP) rtl/builds/akm_$*.f $(BUILD_DIR)/elab/$*.log $(wildcard dv/sram/fake*.sv)
 
 # test: self-checking unit and top-level regression. A 64-port throughput row
-# takes about 15 minutes, and the simulator was seen to restart a run on an
+# takes about 5 minutes, and the simulator was seen to restart a run on an
 # internal fault, so a row may take up to an hour.
 test: tools
 	python3 dv/run_tests.py dv/tests.txt --simulate $(SIMULATE) --jobs $(JOBS) \
