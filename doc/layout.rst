@@ -8,7 +8,7 @@ since they differ from CRRD only in the matcher of the input module and the
 open-grant logic of the central module, which ``make synth`` times at full
 size.
 
-The whole 16-port build synthesizes to 1,208,746 cells (``make pnr-gate``),
+The whole 16-port build synthesizes to 1,212,400 cells (``make pnr-gate``),
 far past the 40,000 cells that one layout run can take here, so the layout
 runs unit by unit from one configuration and one constraint file:
 
@@ -172,17 +172,15 @@ only at the ports.
 Results
 -------
 
-The figures below are from the two layout attempts made on the RTL with the
-register stages at the credit inputs of the IM and the notice inputs of the
-OM. The first attempt left the fabric pins of the IM and OM to the pin
-placer. The second put them on the side facing the middle, as described
-above, and gave the IM its larger die and halo. Each unit was run through its
-own targets (``pnr-synth-*``, ``pnr-flow-*``, ``pnr-eq-*`` and
-``pnr-check-*``). The times are wall-clock times of layout and abstracts
-together, taken while other jobs kept the machine's 8 cores loaded, and the
-memory is the peak of the largest single process. Cell counts exclude
-filler, tap and decap cells, and the area counts the standard cells and
-macros placed.
+The figures below are from one run of each unit and of the top level, on
+the RTL in which the index of each unit is an input pin. The units were run
+side by side through ``make pnr-unit-cm``, ``make pnr-unit-om`` and
+``make pnr-unit-im``, each on three threads, while other jobs kept the
+machine's 8 cores loaded. The top level was then run alone through
+``make pnr-unit-top`` with the final abstracts of all three units. The times
+are wall-clock times of layout and abstracts together, and the memory is the
+peak of the largest single process. Cell counts exclude filler, tap and
+decap cells, and the area counts the standard cells and macros placed.
 
 .. list-table:: Units, ``make pnr``
    :header-rows: 1
@@ -200,180 +198,137 @@ macros placed.
      - equivalence
      - time (min)
      - peak memory (GB)
-   * - CM(0)
-     - 8,695
-     - 1,567
+   * - CM
+     - 8,929
+     - 1,618
      - 0
-     - 1,109
-     - 64.3 x 64.3
-     - 1,486.9 / 1,605.4
-     - 40.7 / 22.5
-     - 0 of 9,852
+     - 1,142.6
+     - 65.3 x 65.3
+     - 1,487.7 / 1,604.0
+     - 36.7 / 25.3
+     - 0 of 10,103
      - 0
      - equal
-     - 4.7
+     - 0.9
      - 0.4
-   * - OM(0), second attempt
-     - 185,239
-     - 28,788
+   * - OM
+     - 178,311
+     - 28,881
      - 32
-     - 50,943
-     - 346.4 x 346.4
-     - 283.4 / 1,056.1
-     - 58.5 / 22.5
-     - 0 of 191,165
+     - 50,283.5
+     - 346.5 x 346.5
+     - 407.9 / 1,137.0
+     - 34.7 / 13.4
+     - 0 of 184,250
+     - 0
+     - no answer (exit status 2)
+     - 6.7
+     - 3.6
+   * - IM
+     - 237,827
+     - 29,307
+     - 33
+     - 79,435.5
+     - 477.9 x 477.9
+     - 214.2 / 1,003.7
+     - 37.8 / 24.6
+     - 0 of 244,281
      - 0
      - equal
-     - 38.9
-     - 4.3
-   * - OM(0), first attempt
-     - 184,073
-     - 28,788
-     - 32
-     - 50,740
-     - 346.4 x 346.4
-     - 250.9 / 1,060.3
-     - 57.8 / 20.9
-     - 0 of 189,998
-     - 0
-     - equal
-     - 14.9
-     - 3.9
-   * - IM(0), second attempt
-     - 149,140 (synthesis)
-     - 29,205 (synthesis)
-     - 33
-     - 77,555 (after global routing)
-     - 477.3 x 477.3
-     - 262.3 at WC after the clock tree step, -348.3 after global routing
-     - 17.2 at WC after the clock tree step, -4.0 after global routing
-     - not reached
-     - 930 when stopped
-     - not run
-     - 41.5 (layout until the stop in detailed routing)
-     - 5.1
-   * - IM(0), first attempt
-     - 149,140 (synthesis)
-     - 29,205 (synthesis)
-     - 33
-     - 75,613 (after global routing)
-     - 427.2 x 427.2
-     - 281.6 at WC after the clock tree step, -111.9 after global routing
-     - not reached
-     - unrouted nets left
-     - 900
-     - not run
-     - 51.3 (placement to the end of routing)
-     - 4.5
+     - 7.6
+     - 3.8
 
-``syn/check_layout.py`` passed CM(0) and both OM(0) layouts from their
-reports. The equivalence checks of CM(0) and OM(0) ended with exit status 0,
-the OM of the second attempt in 4.3 minutes and 2.8 GB on three threads,
-together with its report check. Each check starts from 8 cycles of reset and
-treats the registers as free, since synthesis merges and removes some. The
-references of IM(0), CM(0), OM(0) and the top level were all written from
-this RTL, and none of them holds an unknown value.
+The IM routed for the first time. Its detailed router went from 18,421
+violations after the first pass to 511 after the fifth and to none at the
+end. The pin placement put the 1,444 fabric pins of the IM and the 1,232 of
+the OM on the side facing the middle.
 
-The IM did not route in either attempt. In the first attempt the macro
-placer arranged the 33 macros from pins left on any side. Global routing
-passed (142% of the routing capacity at the worst place, 7% of the die over
-100%), but the detailed router ended with 900 violations and unrouted nets
-after 37.5 minutes, among the RAM macros in the middle of the unit (x 200 to
-300 um, y 150 to 200 um). An earlier run with all fabric pins on the right
-side of the 427 um die had stopped in global routing with congestion (147%
-at the worst place, 10% of the die over 100%).
+The equivalence checks of the CM and the IM ended with exit status 0, in 4
+and 56 seconds on three threads. Each check starts from 8 cycles of reset
+and treats the registers as free, since synthesis merges and removes some.
+The index is an input of the unit in both designs, so each proof holds for
+every index. The references of the three units and of the top level hold no
+unknown value.
 
-In the second attempt global routing passed with 9% of the die over 100%, up
-to 143% near (293.0, 314.6) um, again in the middle of the unit among the
-macros. Setup slack after global routing was -348.3 ps at WC. The timing
-repair of that step had last reported the path from
-``u_dispatch_matcher.u_slot_timer.slot_cycle[0]`` to the output
-``s_axis_tready[0]`` at -101.7 ps, before the repaired nets were routed
-again. The detailed router converged faster than in the first attempt (1,713
-violations after its fifth iteration, against 5,865), and 930 violations
-were left at the last progress line of the sixth iteration. The process was
-then killed by the operating system at 5.1 GB after 13.0 minutes, when the
-machine ran out of memory, so the second attempt has no final violation
-count.
+The equivalence check of the OM ended after 95 seconds with exit status 2,
+no answer. Its rule against new pulses on clears found no register of the
+reference to pair with the register ``u_reset_stage.rst``, which clears the
+four egress valid registers (``out_valid`` of ``akm_egress_port``)
+asynchronously. The check lists that register as reset to 0 in the netlist,
+where the reference resets it to 1, and the kit's flip-flop that holds it has
+only an inverted output. The same job on the synthesized OM netlist gives
+the same answer, so it comes from the asynchronous clear and not from the
+layout. ``syn/check_layout.py`` passed
+the CM and the IM and failed the OM on this outcome alone.
 
 .. list-table:: Top level, ``make pnr``
    :header-rows: 1
 
    * - step
-     - first attempt
-     - second attempt
+     - result
    * - synthesis
-     - 30,751 cells, 7,449 registers, 12 unit instances
-     - the same netlist
+     - 31,023 cells and 7,599 registers, with the 12 unit instances as
+       three boxes, one per unit
    * - unit abstracts used
-     - CM and OM final, IM after its global routing
-     - CM and OM final, IM after its placement
+     - CM, OM and IM final
    * - placement, WC with estimated wires
-     - worst setup slack -3,545.7 ps after resizing and -2,884.4 ps after
-       detailed placement, at least 400 failing endpoints
-     - worst setup slack -2,029.0 ps after resizing and -1,483.5 ps after
-       detailed placement (total -1,273 ns), at least 400 failing
+     - worst setup slack -2,096.3 ps after resizing and -1,542.3 ps after
+       detailed placement (total -1,795.9 ns), at least 400 failing
        endpoints
    * - clock tree step
-     - stopped in the timing repair after 2.0 minutes, when the process
-       reached 14.8 GB and was killed
-     - the tree was built (7,461 sinks, 986 clock buffers, 169 levels, skew
-       1,140.8 ps, latency up to 6,447.8 ps), and the timing repair was
-       killed by the operating system after 2.2 minutes at 7.6 GB, when
-       the machine ran out of memory
+     - the tree was built (7,611 sinks, 804 clock buffers, 48 levels, skew
+       816.0 ps, latency 1,356.8 to 2,172.7 ps), and the timing repair was
+       killed by the operating system after 55 seconds at 15.8 GB, when the
+       machine ran out of memory while other jobs, one of them a check of
+       the OM, shared it
    * - routing, hold timing, equivalence and report check
      - not reached
-     - not reached
+   * - time
+     - 3.4 minutes to the stop
 
-In the first attempt the worst path ran from the credit output
-``credits[2].message[3]`` of OM(1) to the credit input
-``credits[6].message[3]`` of IM(3), through 5,118 ps of buffered wire. The
-400 worst endpoints were all fabric inputs of the units: credit inputs of
-the IMs (150, down to -3,546 ps), link data inputs of the OMs from the CMs
-(174, down to -2,276 ps) and notice inputs of the OMs (72, down to
--2,480 ps). The fabric pins, left to the pin placer, lay on any side of
-their unit, and the wires between them went round the 427 um IMs and the
-346 um OMs.
+The worst path after detailed placement runs from the link output
+``link_out[3].data[106]`` of CM(0) to the link input ``link[0].data[106]``
+of OM(3), through 46 buffers and 3,243 ps of wire and buffering. The 400
+worst endpoints after detailed placement are listed below. No ingress or
+egress port is among them.
 
-With the fabric pins facing the middle the worst slack after detailed
-placement improved from -2,884.4 ps to -1,483.5 ps. The worst path runs from
-the register ``u_fault_manager.resync_index[3]`` of the top level to the
-input ``control.ctrl[3]`` of OM(0), through 3,139 ps of buffered wire. The
-``control`` pins of the units are still left to the pin placer. The 400
-worst endpoints after detailed placement are listed below.
-
-.. list-table:: Top level, 400 worst setup endpoints at WC after placement, second attempt
+.. list-table:: Top level, 400 worst setup endpoints at WC after placement
    :header-rows: 1
 
    * - endpoints
      - count
      - worst slack (ps)
    * - OM link inputs from the CMs (``link``)
-     - 232
-     - -1,349
+     - 269
+     - -1,542
    * - IM credit inputs (``credits``)
-     - 47
-     - -1,272
-   * - OM notice inputs (``notices``)
-     - 43
-     - -1,190
-   * - OM fault control inputs (``control``)
-     - 17
-     - -1,483
-   * - CM link inputs (``link_in``)
-     - 16
-     - -1,080
+     - 41
+     - -1,439
    * - register inputs of the fault manager
-     - 19
-     - -1,048
-   * - unit register bus inputs (``regs``) of the OMs and IMs
-     - 13
-     - -1,264
+     - 39
+     - -1,411
+   * - IM register bus inputs (``regs``)
+     - 22
+     - -1,326
+   * - OM notice inputs (``notices``)
+     - 14
+     - -1,199
    * - schedule inputs (``sched``) of the CMs and IMs
-     - 13
-     - -1,051
+     - 7
+     - -1,334
+   * - fault control inputs (``control``) of the IMs and OMs
+     - 7
+     - -1,529
+   * - CM link inputs (``link_in``)
+     - 1
+     - -1,091
 
-No ingress or egress port is among them in either attempt.
+Two earlier attempts, on RTL that took the index as a parameter, laid out
+index 0 of each unit only and used its abstract for the other indices. In
+them the CM and OM passed, the IM stopped in detailed routing (900 and 930
+violations), and the top level stopped in the timing repair of its clock
+tree, after -2,884.4 and -1,483.5 ps of setup slack at WC after detailed
+placement.
 
 .. list-table:: Gate-level test, ``make pnr-gate``
    :header-rows: 1
@@ -383,31 +338,24 @@ No ingress or egress port is among them in either attempt.
      - cells delivered
      - cycles with an unknown control output
      - result
-   * - 1,208,746 cells, 243,886 registers
+   * - 1,212,400 cells, 244,857 registers
      - 9,811
      - 9,480 of 9,480
      - 0
      - passed
 
-The figures are from the last run, on the RTL with the lost-event register
-of the fault manager, the round-robin resync service and the link receiver
-changes of the design review. An earlier run before those changes gave
-1,212,194 cells and the same result. Synthesis of the gate-level netlist
-took 4.2 minutes and 3.8 GB, and its simulation 1.8 minutes and 2.0 GB, in
-that earlier run.
+Synthesis of the gate-level netlist took 0.8 minutes and 2.9 GB, and its
+simulation 0.5 minutes and 2.1 GB.
 
 Not run
 -------
 
 * The top level has neither routing nor hold timing after the clock tree,
-  equivalence check or report check. Both attempts stopped in the timing
-  repair of the clock tree step, and no third attempt was made. The clock
-  tree of the second attempt, 169 levels deep with 1,140.8 ps of skew across
-  the die, must also be fixed before the top level can close timing.
-* The equivalence check and report check of the IM were not run, as it has
-  no routed netlist in either attempt.
-* IM(1) to IM(3), CM(1) to CM(3) and OM(1) to OM(3) are not laid out alone,
-  and the CMSD and CRRD-OG builds are not laid out.
+  equivalence check of its routed netlist or report check. It stopped in
+  the timing repair of the clock tree step, as in the earlier attempts.
+* The equivalence check of the OM gave no answer (see above), so the OM
+  layout is not proved equal to its RTL.
+* The CMSD and CRRD-OG builds are not laid out.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
 * The RTL testbench of ``top_uniform_crrd`` does not run on the netlist. Its
   schedule check against the transaction model and its bound checkers need
