@@ -172,13 +172,13 @@ only at the ports.
 Results
 -------
 
-The figures below are from one run of each unit and of the top level, on
-the RTL in which the index of each unit is an input pin. The units were run
-side by side through ``make pnr-unit-cm``, ``make pnr-unit-om`` and
+The figures below are from one run of each unit and two runs of the top
+level, on the RTL in which the index of each unit is an input pin. The
+units were run side by side through ``make pnr-unit-cm``, ``make pnr-unit-om`` and
 ``make pnr-unit-im``, each on three threads, while other jobs kept the
-machine's 8 cores loaded. The top level was then run alone through
-``make pnr-unit-top`` with the final abstracts of all three units. The times
-are wall-clock times of layout and abstracts together, and the memory is the
+machine's 8 cores loaded. The top level was then run with the final
+abstracts of all three units, as described below. The times are
+wall-clock times of layout and abstracts together, and the memory is the
 peak of the largest single process. Cell counts exclude filler, tap and
 decap cells, and the area counts the standard cells and macros placed.
 
@@ -258,33 +258,70 @@ asynchronously. The check lists that register as reset to 0 in the netlist,
 where the reference resets it to 1, and the kit's flip-flop that holds it has
 only an inverted output. The same job on the synthesized OM netlist gives
 the same answer, so it comes from the asynchronous clear and not from the
-layout. ``syn/check_layout.py`` passed
-the CM and the IM and failed the OM on this outcome alone.
+layout. A copy of the job without that rule, run by hand, proved the routed
+OM equal in 56 seconds, which is not a pass because glitches on clears then
+go unchecked. ``syn/check_layout.py`` passed the CM and the IM and failed
+the OM on the equivalence outcome alone.
+
+The top level ran twice through ``make pnr-unit-top``, on the same netlist
+and with the same settings. The first run was killed by the operating
+system in the timing repair of its clock tree step, when the machine ran out
+of memory while other jobs, one of them a check of the OM, shared it. The
+second run was started when 18 GB of memory were free, and it reached the end
+of the flow.
 
 .. list-table:: Top level, ``make pnr``
    :header-rows: 1
 
    * - step
-     - result
+     - first run
+     - second run
    * - synthesis
      - 31,023 cells and 7,599 registers, with the 12 unit instances as
        three boxes, one per unit
+     - the same netlist
    * - unit abstracts used
      - CM, OM and IM final
+     - the same
    * - placement, WC with estimated wires
      - worst setup slack -2,096.3 ps after resizing and -1,542.3 ps after
-       detailed placement (total -1,795.9 ns), at least 400 failing
-       endpoints
+       detailed placement (total -1,795.9 ns)
+     - the same
    * - clock tree step
      - the tree was built (7,611 sinks, 804 clock buffers, 48 levels, skew
        816.0 ps, latency 1,356.8 to 2,172.7 ps), and the timing repair was
-       killed by the operating system after 55 seconds at 15.8 GB, when the
-       machine ran out of memory while other jobs, one of them a check of
-       the OM, shared it
-   * - routing, hold timing, equivalence and report check
+       killed after 55 seconds at 15.8 GB
+     - the same tree. The repair ended at -1,426.0 ps of setup slack at WC
+       (8,510 failing endpoints) with 4,129 endpoints failing hold, after
+       its hold repair had reached its limit of 101,037 buffers. 1.9
+       minutes, 19.0 GB
+   * - global routing
      - not reached
+     - 8 edges left with more wires than free tracks. The hold repair
+       added 121,546 buffers, and left -1,537.8 ps of setup slack at WC and
+       -329.3 ps of hold slack at BC (9,131 and 3,055 failing endpoints).
+       6.9 minutes, 21.3 GB
+   * - detailed routing
+     - not reached
+     - no violation left after 7 iterations (46,153 after the first). 17.8
+       minutes, 11.7 GB
+   * - final figures
+     - not reached
+     - 455,805 cells, 7,611 registers, 12 macros, area 1,457,499.8 um2, die
+       2,176.2 x 2,176.2 um, 0 of 475,585 nets unrouted. Setup slack
+       -1,174.3 ps at WC and -0.3 ps at BC, hold slack -74.4 ps at WC and
+       -224.9 ps at BC (11,010 endpoints failing setup and 680 failing
+       hold)
+   * - equivalence
+     - not reached
+     - the routed netlist was refused (exit status 3), see below
+   * - report check
+     - not reached
+     - failed on the slack at both corners and on the equivalence outcome
    * - time
-     - 3.4 minutes to the stop
+     - 3.4 minutes for the whole target, to the stop
+     - 35.5 minutes for the whole target, with a peak of 21.3 GB in global
+       routing
 
 The worst path after detailed placement runs from the link output
 ``link_out[3].data[106]`` of CM(0) to the link input ``link[0].data[106]``
@@ -323,6 +360,31 @@ egress port is among them.
      - 1
      - -1,091
 
+The worst setup path of the routed top level runs from the clock pin of
+IM(1) to the output ``s_axis_tready[6]``. The clock reaches the IM 1,457.6 ps
+after the clock port, and the IM drives the output 1,406.1 ps after its own
+clock pin, against the 1,750 ps that the output delay leaves. The worst hold
+path runs from the input ``paddr[9]`` to the register ``u_csr.state[1]`` at
+BC. The port delays of the constraints count from the clock at the port,
+while the clock tree of the top reaches its registers and units 1.4 to
+2.2 ns later. Every output of the top therefore loses that latency in setup
+and every input gains it as a hold requirement, which the hold repair met
+with buffers. Those buffers are most of the 455,805 cells.
+
+The equivalence check refused the routed top level because its unit
+abstracts and the unit boxes of the top differ in the width of the notice
+ports. Laid out alone, the IM and the OM take the default width of the
+notice interface, which has 8 links (``valid`` of 8 bits and ``port`` of 24
+bits for each notice port). In the top the interface has the 4 links of the
+16-port build. The router left the upper notice outputs of each IM and the
+upper notice inputs of each OM unconnected. In the routed units the IM ties
+those outputs low and the OM reads none of those inputs, but the equivalence
+checks of the IM and the OM compare each unit with its RTL at the default
+width only. The CM has no such port. The same job, run by hand on a copy of
+the routed top level from which the unconnected notice bits were taken out,
+proved it equal to its RTL in 17 seconds, with the 12 unit instances
+compared at their pins.
+
 Two earlier attempts, on RTL that took the index as a parameter, laid out
 index 0 of each unit only and used its abstract for the other indices. In
 them the CM and OM passed, the IM stopped in detailed routing (900 and 930
@@ -350,11 +412,10 @@ simulation 0.5 minutes and 2.1 GB.
 Not run
 -------
 
-* The top level has neither routing nor hold timing after the clock tree,
-  equivalence check of its routed netlist or report check. It stopped in
-  the timing repair of the clock tree step, as in the earlier attempts.
-* The equivalence check of the OM gave no answer (see above), so the OM
-  layout is not proved equal to its RTL.
+* The equivalence check of the top level has not compared its routed
+  netlist, which it refused for the width of the notice ports.
+* The equivalence check of the OM gave no answer, so the OM layout is not
+  proved equal to its RTL.
 * The CMSD and CRRD-OG builds are not laid out.
 * The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
 * The RTL testbench of ``top_uniform_crrd`` does not run on the netlist. Its
