@@ -42,9 +42,10 @@ Missed targets
        of the ideal-mask model in every row, which the rows check. The
        loss-and-log half of the target passes in every row.
    * - 400 MHz at the slow corner for the full 64-port build
-     - CRRD -6.5 ps on the release RTL, and CMSD -21.6 ps and CRRD-OG
-       -21.6 ps on the RTL before the lost-event register of the fault
-       manager, by the synthesis layout estimate. The best figures of each
+     - CRRD -6.5 ps, and CMSD -21.6 ps and CRRD-OG -21.6 ps on the RTL
+       before the lost-event register of the fault manager, by the synthesis
+       layout estimate, all on RTL before the unit indices became input
+       pins. The best figures of each
        build are -6.3, -6.4 and -6.3 ps, on earlier RTL.
      - ``make synth-crrd``, ``make synth-cmsd``, ``make synth-crrd_og``
      - Two attempts per build. The misses of the release RTL are single
@@ -59,32 +60,32 @@ Missed targets
        more than 9.4 GB and was stopped. The event output of the IMs, which
        missed by 21 ps, is now registered at the fault manager's input.
        ``make synth-cmsd`` and ``make synth-crrd_og`` were not run on the
-       release RTL. See the synthesis document.
+       RTL with the lost-event register, and no ``make synth`` has run since
+       the unit indices became input pins. See the synthesis document.
    * - ``make pnr`` on the 16-port build
-     - CM(0) and OM(0) each routed with no unrouted net, no router DRC
-       violation, positive setup and hold slack at WC and BC, and
-       equivalence proved with no free point. The top level with the units
-       as macros reached -1,483.5 ps of setup slack at WC after placement in
-       the second attempt (-3,545.7 ps in the first), from
-       ``u_fault_manager.resync_index[3]`` to ``control.ctrl[3]`` of OM(0)
-       through 3,139 ps of buffered wire.
-     - ``make pnr``, two attempts
-     - The ingress and egress paths now meet, since the IM's ingress pins
-       face its edge pins and the OM's egress pins face theirs, and the
-       notice buses have a register at the OM input. In both attempts the
-       top level stopped in the timing repair of its clock tree step, which
-       the machine's out-of-memory killer ended (at 14.8 GB and at 7.6 GB,
-       the second while other jobs shared the machine). The clock tree of
-       the second attempt is 169 levels deep with 1,140.8 ps of skew, and
-       the worst endpoints are the OM link inputs, the IM credit inputs,
-       the OM notice and control inputs and the fault manager's register
-       pins, whose unit pins are left to the pin placer. IM(0) did not
-       route with its ingress pins on one side: 900 router DRC violations
-       with unrouted nets in the first attempt, and 930 violations when the
-       router was killed for lack of memory in the second (32% utilization,
-       -348.3 ps setup at WC after global routing). The top level's routing,
-       hold timing, equivalence check and report check, and the IM's
-       equivalence check, have never run. See the layout document.
+     - The CM and IM, each laid out once for its four instances, routed with
+       no unrouted net, no router DRC violation and positive setup and hold
+       slack at WC and BC, and are proved equal to their RTL for every
+       index. The OM routed and met timing (+407.9 ps setup at WC, +13.4 ps
+       hold at BC). The top level routed with no unrouted net and no router
+       DRC violation, at -1,174.3 ps setup slack at WC and -224.9 ps hold
+       slack at BC.
+     - ``make pnr``, one run of each unit and two of the top level
+     - The clock tree of the top reaches its registers and units 1.4 to
+       2.2 ns after the clock port, which the port delays do not allow for.
+       The worst setup path ends at ``s_axis_tready[6]``, driven by IM(1)
+       2,864 ps after the clock edge against 1,750 ps, and the hold repair
+       added about 222,000 buffers on the input paths and left 680
+       endpoints failing hold. The IM and OM laid out alone take the
+       default 8-link width of the notice interface, while the top has 4
+       links, so the top-level check refuses the routed netlist (exit
+       status 3). With the unconnected notice bits taken out of a copy, it
+       proved the top level equal. The OM check finds no reference register
+       to pair with the reset stage register that clears ``out_valid`` of
+       the egress ports asynchronously (exit status 2, also on the
+       synthesized netlist). The clock tree and global routing steps of the
+       top took 19.0 and 21.3 GB, and a first run was killed for lack of
+       memory. See the layout document.
 
 Failing tests
 -------------

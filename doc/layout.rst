@@ -9,8 +9,8 @@ open-grant logic of the central module, which ``make synth`` times at full
 size.
 
 The whole 16-port build synthesizes to 1,212,400 cells (``make pnr-gate``),
-far past the 40,000 cells that one layout run can take here, so the layout
-runs unit by unit from one configuration and one constraint file:
+far past 40,000 cells, so the layout runs unit by unit from one
+configuration and one constraint file:
 
 #. The IM, the CM and the OM, each laid out alone as a block with the
    fabric constraints on its own ports.

@@ -10,8 +10,9 @@ RAM macros behind ``akm_sram_sp`` (``fakeram7_256x256`` and
 Each scheme is synthesized whole in one run (``make synth-crrd``,
 ``make synth-cmsd``, ``make synth-crrd_og``). The input, central and output
 modules keep their boundaries, every other module is flattened into its
-parent, and each of the 24 module instances is built with its own
-parameters. A run took 17 to 56 minutes and about 5 GB with 3 or 4 threads
+parent, and the eight instances of each module share one set of
+parameters, since the index of an instance enters at an input pin that the
+top ties to a constant. A run took 17 to 56 minutes and about 5 GB with 3 or 4 threads
 on a shared machine. ``make synth-units`` builds the IM, CM and OM of every scheme
 alone with the fabric constraints on their own ports, and the top level with
 the three modules as black boxes. The reports are written to
