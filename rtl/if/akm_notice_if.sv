@@ -1,5 +1,13 @@
+// The default width applies only where the interface is a port of the top,
+// as when an IM or OM is synthesized alone; the build of such a unit sets it
+// to the links of the fabric it is built for. Every instance in the fabric
+// gives its width.
+`ifndef AKM_NOTICE_LINKS
+`define AKM_NOTICE_LINKS 8
+`endif
+
 interface akm_notice_if #(
-    parameter int Links = 8
+    parameter int Links = `AKM_NOTICE_LINKS
 );
   import akm_pkg::*;
 

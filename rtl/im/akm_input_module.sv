@@ -27,6 +27,10 @@ module akm_input_module
     akm_reg_if.slave    regs
 );
 
+  if (notices[0].Links != Links) begin : g_notice_width_check
+    $error("notice ports carry %0d links where the module has %0d", notices[0].Links, Links);
+  end
+
   localparam int BufferRowWidth = $clog2(BufferCapacity / 2);
   localparam int EventSources = Ports + 2;
   localparam int RegSlaves = Ports + 3;

@@ -24,6 +24,10 @@ module akm_output_module
     akm_reg_if.slave    regs
 );
 
+  if (notices[0].Links != Links) begin : g_notice_width_check
+    $error("notice ports carry %0d links where the module has %0d", notices[0].Links, Links);
+  end
+
   localparam int Capacity = OmCellsPerPair * Modules * Ports;
   localparam int QueueWidth = (Ports > 1) ? $clog2(Ports) : 1;
   localparam int BufferRowWidth = $clog2(Capacity / 2);
