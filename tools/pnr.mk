@@ -4,7 +4,8 @@
 PNR_DIR       ?= $(abspath $(BUILD_DIR)/pnr)
 PNR_CORES     ?= 3
 PNR_BUILD     := crrd
-PNR_SIZE      := Modules=4 Ports=4 Links=4
+PNR_LINKS     := 4
+PNR_SIZE      := Modules=4 Ports=4 Links=$(PNR_LINKS)
 PNR_CONFIG    := $(abspath syn/config.mk)
 PNR_EQ_BUDGET ?= 3600
 PNR_IM_CAPACITY := 512
@@ -29,9 +30,12 @@ PNR_RESET_CYCLES := 8
 PNR_PARAMS_im   := $(PNR_SIZE) Scheme=$(SCHEME_$(PNR_BUILD)) BufferCapacity=$(PNR_IM_CAPACITY)
 PNR_PARAMS_cm   := Modules=4 Scheme=$(SCHEME_$(PNR_BUILD))
 PNR_PARAMS_om   := $(PNR_SIZE)
-PNR_SOURCES_im  := -F rtl/akm_fabric.f $(addprefix -G ,$(PNR_PARAMS_im))
+# The notice ports of the IM and OM are ports of the top there, so their
+# interface takes the links of the build from AKM_NOTICE_LINKS.
+PNR_NOTICE      := -D AKM_NOTICE_LINKS=$(PNR_LINKS)
+PNR_SOURCES_im  := -F rtl/akm_fabric.f $(addprefix -G ,$(PNR_PARAMS_im)) $(PNR_NOTICE)
 PNR_SOURCES_cm  := -F rtl/akm_fabric.f $(addprefix -G ,$(PNR_PARAMS_cm))
-PNR_SOURCES_om  := -F rtl/akm_fabric.f $(addprefix -G ,$(PNR_PARAMS_om))
+PNR_SOURCES_om  := -F rtl/akm_fabric.f $(addprefix -G ,$(PNR_PARAMS_om)) $(PNR_NOTICE)
 # The top's check takes each unit instance as a box named by its module and
 # parameters and compares the box pins, the tied index among them.
 PNR_SOURCES_top := -F rtl/builds/akm_$(PNR_BUILD).f -G N=4 -G M=4 -G K=4 -G ImCapacity=$(PNR_IM_CAPACITY) \
