@@ -209,7 +209,9 @@ pointer of the scope sent moves to the index after it. Bits set in the
 same cycle, and requests that are not ready, stay pending, so no request
 is lost. The index of a port
 request is the egress fabric port ``p = j*N + h`` and that of an OM request
-is ``j``. A lane request sets its pending bit in the cycle after it arrives.
+is ``j``. A lane request is registered at the input of the fault manager,
+because the lanes cross the die, and sets its pending bit in the cycle after
+that.
 
 Indirect answers follow the common rule: the request is registered, the
 counter, log word or log state is read in the next cycle, and the answer is

@@ -668,8 +668,8 @@ is bound to ``akm_fabric`` and asserts the following.
      - The OM pair occupancy never exceeds 8.
    * - resync requests
      - A bad credit message or a reply timeout in an IM leaves its egress
-       port pending in the fault manager 3 cycles later, and an unexpected
-       cell at a link receiver leaves its OM pending 3 cycles later.
+       port pending in the fault manager 4 cycles later, and an unexpected
+       cell at a link receiver leaves its OM pending 4 cycles later.
 
 A dispatched cell counts as on its way from the end of cycle 0 of its data
 slot, when the VOQ manager counts it as read, until ``ImToOmLatency + 2``
@@ -3246,14 +3246,14 @@ most one resynchronization per cycle, 56 in the 7 slots of a window. At
 ``N = M = K = 4`` the 15 lower ports use at most 15 of them, and the test
 passed against lowest-index-first service, with port 15 broadcast one cycle
 after its request became pending. At 64 ports the 63 lower ports ask for
-more than 56. Against lowest-index-first service the request of port 63,
-pending from cycle 375, was not broadcast within 80 slots. Ports 0 to 55
-took a broadcast in every cycle of those slots and ports 56 to 62 none, and
-the row failed. Once the corruption stopped, every pair still read 8 credits
-after the drain. With round-robin service the row passed with seed 1: the
-request of port 63, pending from cycle 375, was broadcast in cycle 427,
-52 cycles later against the bound of 126, while the 63 lower ports took the
-other 63 broadcast cycles of slots 46 to 53.
+more than 56. Against lowest-index-first service, on RTL whose fault manager
+took the request lanes one cycle earlier, the request of port 63 was not
+broadcast within 80 slots. Ports 0 to 55 took a broadcast in every cycle of
+those slots and ports 56 to 62 none, and the row failed. Once the corruption
+stopped, every pair still read 8 credits after the drain. With round-robin
+service the row passes with seed 1: the request of port 63, pending from
+cycle 376, is broadcast in cycle 428, 52 cycles later against the bound of
+126, while the lower ports take the other 55 broadcasts of slots 47 to 53.
 
 One output stalled under uniform traffic is the ``stall`` test of
 ``tb_fabric``.

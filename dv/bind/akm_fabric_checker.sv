@@ -484,9 +484,9 @@ module akm_fabric_checker
     end
   end
 
-  // every detection that starts a resync is pending in the fault manager three cycles later,
+  // every detection that starts a resync is pending in the fault manager four cycles later,
   // whatever became of its event
-  localparam int ResyncRequestDelay = 3;
+  localparam int ResyncRequestDelay = 4;
 
   for (genvar i = 0; i < K; i++) begin : g_check_port_resync
     for (genvar j = 0; j < K; j++) begin : g_om

@@ -1195,10 +1195,10 @@ module tb_faults
 
   // Every lower egress port is resynchronized again as soon as its window ends, because each of
   // its replies has bad parity, and then the highest port sends one bad credit. A credit on the
-  // bus in cycle x is detected in x + 1 and pending from x + 4, and a port request with no wider
+  // bus in cycle x is detected in x + 1 and pending from x + 5, and a port request with no wider
   // request pending is broadcast within W + N*K + K - 2 cycles of that.
   localparam int FairWindowCycles = 56;
-  localparam int FairDetectToPending = 3;
+  localparam int FairDetectToPending = 4;
   localparam int FairBoundCycles = FairWindowCycles + N * K + K - 2;
   localparam int FairSettleSlots = 40;
   localparam int FairGiveUpSlots = 80;

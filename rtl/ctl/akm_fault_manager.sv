@@ -266,13 +266,21 @@ module akm_fault_manager
   );
 
   // resync requests, queued as pending ports, modules and all. The units request on lanes of
-  // their own beside the events, because an event can be lost on its way here.
+  // their own beside the events, because an event can be lost on its way here. The lanes
+  // cross the die from every module, so they are registered here before any logic.
   logic [Modules-1:0][MaxModules * MaxPorts - 1:0] im_resync;
   logic [Modules-1:0]                              om_resync;
 
   for (genvar module_index = 0; module_index < Modules; module_index++) begin : g_resync_lane
-    assign im_resync[module_index] = events[ImLane+module_index].resync_ports;
-    assign om_resync[module_index] = events[OmLane+module_index].resync_module;
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        im_resync[module_index] <= '0;
+        om_resync[module_index] <= 1'b0;
+      end else begin
+        im_resync[module_index] <= events[ImLane+module_index].resync_ports;
+        om_resync[module_index] <= events[OmLane+module_index].resync_module;
+      end
+    end
   end
 
   logic unused_resync_lanes;
