@@ -20,15 +20,15 @@ SCHEME_crrd    := 0
 SCHEME_cmsd    := 1
 SCHEME_crrd_og := 2
 
-# Flattening the central modules into the top closed the wires from the input
-# modules but not the misses inside the input modules, and building every
-# module in place needed far more memory than a run may take.
-SYNTH_KEEP     ?= keep=akm_input_module keep=akm_central_module keep=akm_output_module
+# The input and output modules are each built once for their eight places.
+# The central modules are flattened into the top, so the wires into them
+# are timed as whole paths and their tied index folds into constants.
+SYNTH_KEEP     ?= keep=akm_input_module keep=akm_output_module
 
 export SYNTH_LIBS SYNTH_DONT_USE SYNTH_THREADS
 
-# The whole build of one scheme in one run. The input, central and output
-# modules are kept, and the status file lets one miss not hide the others.
+# The whole build of one scheme in one run. The status file lets one miss
+# not hide the others.
 synth-%:
 	@mkdir -p $(SYNTH_DIR)/$*
 	start=$$(date +%s); TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR)/$* akm_fabric \
