@@ -53,13 +53,22 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile
 
 .PHONY: pnr pnr-gate pnr-gate-synth pnr-gate-sim
 
-pnr: tools $(addprefix pnr-unit-,$(PNR_UNITS)) pnr-unit-top pnr-gate
+# Every step runs, so that one miss does not hide the others. The units may
+# run side by side, and the top, which takes their abstracts, after them.
+pnr: tools
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-unit-,$(PNR_UNITS)); units=$$?; \
+	  $(MAKE) --no-print-directory pnr-unit-top; top=$$?; \
+	  $(MAKE) --no-print-directory pnr-gate; gate=$$?; \
+	  [ $$units = 0 ] && [ $$top = 0 ] && [ $$gate = 0 ]
 
-# The report check also reads the outcome of the equivalence check, so it
-# runs after that check even when the check fails.
+# The steps run one after another, also under a parallel make. The report
+# check also reads the outcome of the equivalence check, so it runs after
+# that check even when the check fails.
 pnr-unit-%:
-	@$(MAKE) --no-print-directory pnr-synth-$* pnr-flow-$*
-	@$(MAKE) --no-print-directory -k pnr-eq-$* pnr-check-$*
+	@$(MAKE) --no-print-directory pnr-synth-$*
+	@$(MAKE) --no-print-directory pnr-flow-$*
+	@$(MAKE) --no-print-directory pnr-eq-$*; equivalence=$$?; \
+	  $(MAKE) --no-print-directory pnr-check-$* && [ $$equivalence = 0 ]
 
 # synthesis, with the stages that guide the equivalence check, and the
 # reference it is checked against
@@ -155,4 +164,6 @@ pnr-gate-sim:
 	  --plusarg slots=$(PNR_GATE_SLOTS) --seed 1 --log $(PNR_DIR)/gate/sim.log; status=$$?; \
 	  grep "^tb:\|TEST" $(PNR_DIR)/gate/sim.log; exit $$status
 
-pnr-gate: pnr-gate-synth pnr-gate-sim
+pnr-gate:
+	@$(MAKE) --no-print-directory pnr-gate-synth
+	@$(MAKE) --no-print-directory pnr-gate-sim
