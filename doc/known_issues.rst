@@ -41,27 +41,6 @@ Missed targets
        also deeper queues) to carry it again. The fabric is within one point
        of the ideal-mask model in every row, which the rows check. The
        loss-and-log half of the target passes in every row.
-   * - 400 MHz at the slow corner for the full 64-port build
-     - CRRD -6.5 ps, and CMSD -21.6 ps and CRRD-OG -21.6 ps on the RTL
-       before the lost-event register of the fault manager, by the synthesis
-       layout estimate, all on RTL before the unit indices became input
-       pins. The best figures of each
-       build are -6.3, -6.4 and -6.3 ps, on earlier RTL.
-     - ``make synth-crrd``, ``make synth-cmsd``, ``make synth-crrd_og``
-     - Two attempts per build. The misses of the release RTL are single
-       top-level wires between kept modules: the accept and sideband of one
-       IM link into a CM (-6.5 ps) and ``s_axis_tready`` of an IM to its
-       output ports (-2.1 ps), which synthesis gives about 42 ps of the
-       cycle. Both ends are registered with ample slack, and the CM alone
-       has no path under 939 ps of slack, so the miss lies in how synthesis
-       shares each path's slack between the modules and the wire.
-       Flattening the CMs closed those wires but left misses of up to
-       13.7 ps inside the IMs, and building the kept modules in place needed
-       more than 9.4 GB and was stopped. The event output of the IMs, which
-       missed by 21 ps, is now registered at the fault manager's input.
-       ``make synth-cmsd`` and ``make synth-crrd_og`` were not run on the
-       RTL with the lost-event register, and no ``make synth`` has run since
-       the unit indices became input pins. See the synthesis document.
    * - ``make pnr`` on the 16-port build
      - The CM and IM, each laid out once for its four instances, routed with
        no unrouted net, no router DRC violation and positive setup and hold
