@@ -25,7 +25,8 @@ of each unit serves all four instances. The equivalence check of a unit
 holds for every value of its index, because the index is an input there.
 Synthesis of the top names each unit box by its module and parameters, and
 ``syn/block_views.py`` refuses a box whose parameters differ from those with
-which its unit was laid out. The equivalence check of the top compares the
+which its unit was laid out, or whose port bits differ from the signal pins of
+its unit's abstract. The equivalence check of the top compares the
 pins of every unit instance, the tied index among them.
 
 Buffer capacity

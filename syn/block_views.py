@@ -7,8 +7,9 @@ Synthesis names each unit box of the top by its module and parameters, such
 as akm_input_module__<hash>, and BOXES lists those names with the parameter
 values that the top gives them. Each unit is laid out once, with the
 parameters given as MODULE:NAME=VALUE, and its index is a pin that the top
-ties off. A box whose parameters differ from those of its unit's layout is
-refused, since that layout is not its RTL. Each box gets a copy of the LEF,
+ties off. A box whose parameters differ from those of its unit's layout, or
+whose port bits differ from the signal pins of its unit's LEF, is refused,
+since that layout is not its RTL. Each box gets a copy of the LEF,
 per-corner Liberty models and GDS of its unit with the macro renamed.
 OUT_DIR receives the copies and the lists lefs, wc_libs, bc_libs and gds for
 the top's configuration.
@@ -23,6 +24,10 @@ import klayout.db
 HEADER = re.compile(r"^// (\w+): (\w+)(?: #\((.*)\))?$")
 DECLARATION = re.compile(r"^module (\w+)\s*\(")
 ASSIGNMENT = re.compile(r"\.(\w+)\(([^()]*)\)")
+PORT = re.compile(r"^\s*(?:input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?\\?(\S+?)\s*;$")
+PIN = re.compile(r"^\s*PIN (\S+)\s*$(.*?)^\s*END \1\s*$", re.M | re.S)
+SUPPLY = re.compile(r"^\s*USE (?:POWER|GROUND) ;", re.M)
+BIT = re.compile(r"^(.*?)(?:\[(\d+)\])?$")
 NUMBER = re.compile(r"^(?:(\d+)'(s?)([bodh]))?([0-9a-f_]+)$", re.I)
 BASES = {"b": 2, "o": 8, "d": 10, "h": 16}
 
@@ -39,9 +44,11 @@ def parameter_value(text):
 
 
 def read_boxes(path):
-    """Returns each box name with its module and its given parameters."""
+    """Returns each box name with its module, its given parameters and its
+    port bits."""
     headers = {}
     declared = []
+    ports = {}
     for line in path.read_text().splitlines():
         header = HEADER.match(line)
         if header:
@@ -52,8 +59,56 @@ def read_boxes(path):
         declaration = DECLARATION.match(line)
         if declaration:
             declared.append(declaration.group(1))
+            ports[declared[-1]] = {}
+        if line.lstrip().startswith(("input", "output", "inout")):
+            port = PORT.match(line)
+            if not port:
+                sys.exit(f"block_views: unparsed port declaration {line.strip()}")
+            left, right, port_name = port.groups()
+            bounds = sorted(int(bound) for bound in (left, right) if bound is not None)
+            bits = set(range(bounds[0], bounds[1] + 1)) if bounds else {None}
+            ports[declared[-1]][port_name] = bits
     # a box without a comment line is its module with no parameters given
-    return {name: headers.get(name, (name, {})) for name in declared}
+    return {name: headers.get(name, (name, {})) + (ports[name],) for name in declared}
+
+
+def read_pins(path):
+    """Returns the signal pins of a LEF macro as port names and bit indices."""
+    pins = {}
+    for pin, body in PIN.findall(path.read_text()):
+        if SUPPLY.search(body):
+            continue
+        port, bit = BIT.match(pin).groups()
+        pins.setdefault(port.replace("\\", ""), set()).add(None if bit is None else int(bit))
+    return pins
+
+
+def bit_range(bits):
+    if None in bits or max(bits) - min(bits) + 1 != len(bits):
+        return None
+    return f"[{max(bits)}:{min(bits)}]"
+
+
+def first_pin(port, bits):
+    index = min(bits, key=lambda bit: -1 if bit is None else bit)
+    return port if index is None else f"{port}[{index}]"
+
+
+def compare_pins(name, ports, lef):
+    pins = read_pins(lef)
+    for port in sorted(ports.keys() | pins.keys()):
+        declared = ports.get(port, set())
+        laid_out = pins.get(port, set())
+        if declared == laid_out:
+            continue
+        if declared and laid_out and bit_range(declared) and bit_range(laid_out):
+            sys.exit(f"block_views: {name} port {port} is {bit_range(declared)}, "
+                     f"but {lef.name} has pins {bit_range(laid_out)}")
+        if declared - laid_out:
+            sys.exit(f"block_views: {name} has port bit {first_pin(port, declared - laid_out)}, "
+                     f"but {lef.name} has no such pin")
+        sys.exit(f"block_views: {lef.name} has pin {first_pin(port, laid_out - declared)}, "
+                 f"but {name} has no such port bit")
 
 
 def read_units(words):
@@ -107,13 +162,14 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
 
     lists = {"lefs": [], "wc_libs": [], "bc_libs": [], "gds": []}
-    for name, (module, given) in boxes.items():
+    for name, (module, given, ports) in boxes.items():
         if module not in units:
             sys.exit(f"block_views: no layout of {module} for {name}")
         results, laid_out = units[module]
         if given != laid_out:
             sys.exit(f"block_views: {name} is {module} with parameters {given}, "
                      f"but its layout has {laid_out}")
+        compare_pins(name, ports, results / f"{module}.lef")
         lef = out / f"{name}.lef"
         rename_text(results / f"{module}.lef", lef, module, name,
                     [r"^MACRO {}$", r"^  FOREIGN {} ", r"^END {}$"])
