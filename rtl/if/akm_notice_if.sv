@@ -1,7 +1,4 @@
-// The default width applies only where the interface is a port of the top,
-// as when an IM or OM is synthesized alone; the build of such a unit sets it
-// to the links of the fabric it is built for. Every instance in the fabric
-// gives its width.
+// default for an IM or OM built alone, whose notice ports are top ports
 `ifndef AKM_NOTICE_LINKS
 `define AKM_NOTICE_LINKS 8
 `endif
