@@ -25,8 +25,8 @@ of each unit serves all four instances. The equivalence check of a unit
 holds for every value of its index, because the index is an input there.
 Synthesis of the top names each unit box by its module and parameters, and
 ``syn/block_views.py`` refuses a box whose parameters differ from those with
-which its unit was laid out, or whose port bits differ from the signal pins of
-its unit's abstract. The equivalence check of the top compares the
+which its unit was laid out, or whose port bits or directions differ from
+the signal pins of its unit's abstract. The equivalence check of the top compares the
 pins of every unit instance, the tied index among them.
 
 Buffer capacity
@@ -84,7 +84,7 @@ Flow
    * - Equivalence of the routed netlist with the RTL of the unit.
      - ``tools/pnr.mk``
    * - Abstracts of the units for the top level, one per unit box, each
-       checked against the parameters of its unit's layout.
+       checked against the parameters and pins of its unit's layout.
      - ``syn/block_views.py``
    * - Sides of the port and fabric pins of the IM and OM laid out alone.
      - ``syn/unit_pins.tcl``

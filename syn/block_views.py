@@ -8,9 +8,9 @@ as akm_input_module__<hash>, and BOXES lists those names with the parameter
 values that the top gives them. Each unit is laid out once, with the
 parameters given as MODULE:NAME=VALUE, and its index is a pin that the top
 ties off. A box whose parameters differ from those of its unit's layout, or
-whose port bits differ from the signal pins of its unit's LEF, is refused,
-since that layout is not its RTL. Each box gets a copy of the LEF,
-per-corner Liberty models and GDS of its unit with the macro renamed.
+whose port bits or directions differ from the signal pins of its unit's LEF,
+is refused, since that layout is not its RTL. Each box gets a copy of the
+LEF, per-corner Liberty models and GDS of its unit with the macro renamed.
 OUT_DIR receives the copies and the lists lefs, wc_libs, bc_libs and gds for
 the top's configuration.
 """
@@ -24,9 +24,10 @@ import klayout.db
 HEADER = re.compile(r"^// (\w+): (\w+)(?: #\((.*)\))?$")
 DECLARATION = re.compile(r"^module (\w+)\s*\(")
 ASSIGNMENT = re.compile(r"\.(\w+)\(([^()]*)\)")
-PORT = re.compile(r"^\s*(?:input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?\\?(\S+?)\s*;$")
+PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?\\?(\S+?)\s*;$")
 PIN = re.compile(r"^\s*PIN (\S+)\s*$(.*?)^\s*END \1\s*$", re.M | re.S)
 SUPPLY = re.compile(r"^\s*USE (?:POWER|GROUND) ;", re.M)
+DIRECTION = re.compile(r"^\s*DIRECTION (INPUT|OUTPUT|INOUT)\b", re.M)
 BIT = re.compile(r"^(.*?)(?:\[(\d+)\])?$")
 NUMBER = re.compile(r"^(?:(\d+)'(s?)([bodh]))?([0-9a-f_]+)$", re.I)
 BASES = {"b": 2, "o": 8, "d": 10, "h": 16}
@@ -64,22 +65,27 @@ def read_boxes(path):
             port = PORT.match(line)
             if not port:
                 sys.exit(f"block_views: unparsed port declaration {line.strip()}")
-            left, right, port_name = port.groups()
+            direction, left, right, port_name = port.groups()
             bounds = sorted(int(bound) for bound in (left, right) if bound is not None)
             bits = set(range(bounds[0], bounds[1] + 1)) if bounds else {None}
-            ports[declared[-1]][port_name] = bits
+            ports[declared[-1]][port_name] = (direction, bits)
     # a box without a comment line is its module with no parameters given
     return {name: headers.get(name, (name, {})) + (ports[name],) for name in declared}
 
 
 def read_pins(path):
-    """Returns the signal pins of a LEF macro as port names and bit indices."""
+    """Returns the signal pins of a LEF macro as port names with their
+    directions and bit indices."""
     pins = {}
     for pin, body in PIN.findall(path.read_text()):
         if SUPPLY.search(body):
             continue
+        direction = DIRECTION.search(body)
+        if not direction:
+            sys.exit(f"block_views: {path.name} gives pin {pin} no direction")
         port, bit = BIT.match(pin).groups()
-        pins.setdefault(port.replace("\\", ""), set()).add(None if bit is None else int(bit))
+        pins.setdefault(port.replace("\\", ""), set()).add(
+            (direction.group(1).lower(), None if bit is None else int(bit)))
     return pins
 
 
@@ -97,8 +103,12 @@ def first_pin(port, bits):
 def compare_pins(name, ports, lef):
     pins = read_pins(lef)
     for port in sorted(ports.keys() | pins.keys()):
-        declared = ports.get(port, set())
-        laid_out = pins.get(port, set())
+        direction, declared = ports.get(port, (None, set()))
+        laid_out = {bit for _, bit in pins.get(port, set())}
+        directions = {pin_direction for pin_direction, _ in pins.get(port, set())}
+        if declared and laid_out and directions != {direction}:
+            sys.exit(f"block_views: {name} port {port} is {direction}, "
+                     f"but {lef.name} has pins {' and '.join(sorted(directions))}")
         if declared == laid_out:
             continue
         if declared and laid_out and bit_range(declared) and bit_range(laid_out):
