@@ -8,6 +8,8 @@ the change to two pointer sets and 2,048-cell input buffers added R15 to R18,
 with R13 and R14 revised. The register stage of the dispatch notices at the
 OM input, the round-robin service of resync requests and the paragraph on
 what a CM mask leaves were reviewed the same way, which added R19 to R25.
+A review of the register stage of the resync request lanes at the fault
+manager input found no fault of the design and added no row.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. The status column says whether that test exists in the
 regression and passes, as of the last ``make test``, and for R19 to R25 as

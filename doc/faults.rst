@@ -262,9 +262,10 @@ detection, passes the module's event merge in one more cycle and is
 registered again at the input of the fault manager. For a detection in cycle
 ``c`` the request is held pending in the fault manager from cycle ``c + 4``
 until a broadcast covers it, and that broadcast is in cycle ``c + 5`` unless
-it waits for a busy port or for other requests (see Service order). A write of ``RESYNC_CTRL`` whose access completes in cycle ``w`` is
-pending from cycle ``w + 2`` and is broadcast in cycle ``w + 3`` unless it
-waits in the same way. Slot ``t`` is the slot of the broadcast cycle.
+it waits for a busy port or for other requests (see Service order). A write
+of ``RESYNC_CTRL`` whose access completes in cycle ``w`` is pending from cycle
+``w + 2`` and is broadcast in cycle ``w + 3`` unless it waits in the same
+way. Slot ``t`` is the slot of the broadcast cycle.
 
 .. list-table::
    :header-rows: 1

@@ -17,13 +17,9 @@ the top ties to a constant, and the times at its ports are set before the
 top is built. The central modules, the register block, the fault manager
 and the reset logic are flattened into the top. A wire between two kept
 modules only gets the share of the cycle that synthesis leaves between the
-times of their ports, and every wire from an IM into a CM needed about 48 ps
-against the 41.6 ps it was given. In the flat top these wires are timed as
-whole paths, and the tied index of each CM folds into its logic.
-
-``make synth-units`` builds the IM, CM and OM of every scheme alone, with the
-fabric constraints on their own ports, and the top level with the three
-modules as black boxes.
+times of their ports, which was too short for the wires from the IMs into
+the CMs. In the flat top these wires are timed as whole paths, and the tied
+index of each CM folds into its logic.
 
 Constraints
 -----------
@@ -55,8 +51,8 @@ uses.
        clear is released.
    * - ``module_index``, ``central_index``
      - false path
-     - The index inputs of the IM, OM and CM, which only a unit synthesized
-       or laid out alone has as ports. The top ties each of them to a
+     - The index inputs of the IM, OM and CM, which are ports of a unit
+       synthesized or laid out alone. The top ties each of them to a
        constant, so no path starts at them.
 
 No other timing exception is set.
@@ -131,7 +127,8 @@ CRRD-OG).
      - 275,332 / 275,332 / 275,324
      - 52,440
      - +10.9 / +10.9 / +2.9 ps
-   * - ``akm_fabric`` (CMs, register block, fault manager, reset)
+   * - ``akm_fabric`` (CMs, register block, fault manager, reset), the
+       worst path of each build
      - 200,283 / 200,355 / 207,933
      - 40,536
      - +0.20 / +0.15 / +0.43 ps
@@ -149,8 +146,9 @@ enters a register before any logic at its destination:
 
 * The synchronized reset, through one stage of its own (``akm_reset_stage``)
   in each module, the register block and the fault manager, so that every
-  slot timer still leaves reset in the same cycle. Synthesis merges the two
-  equal stages of the top level into one.
+  slot timer still leaves reset in the same cycle. Synthesis merges the equal
+  stages of the flat top level (register block, fault manager and CMs) into
+  one.
 * The VOQ limit, the watchdog threshold and the resync timeout, at the input
   of each IM.
 * The credit buses from the OMs, at the input of each IM, and the dispatch
@@ -168,9 +166,10 @@ arbiter shows it equal to the carry form at widths 1, 2, 3, 5, 8 and 64.
 Units alone
 -----------
 
-``make synth-units`` gives the slacks below. At their own ports the units
-see the fabric's 750 ps input and output delays, where the whole build sees
-the real times of the neighbouring units.
+``make synth-units`` builds the IM, CM and OM of every scheme alone, and the
+top level with the three modules as black boxes. At their own ports the
+units see the fabric's 750 ps input and output delays, where the whole build
+sees the real times of the neighbouring units.
 
 .. list-table:: Units alone, ``make synth-units``
    :header-rows: 1

@@ -3088,7 +3088,7 @@ Tests
        message gets bad parity.
      - Port 63 is broadcast within the longest wait of a port request with
        no wider request pending (Faults and recovery, Service order),
-       counted from the cycle in which the request becomes pending, four
+       counted from the cycle in which the request becomes pending, five
        cycles after the bad message is on the bus. Every broadcast of a lower
        port is followed by a bad reply of that port within its window, every
        broadcast has port scope, nothing is lost, the frozen check holds, and
@@ -3246,11 +3246,12 @@ most one resynchronization per cycle, 56 in the 7 slots of a window. At
 ``N = M = K = 4`` the 15 lower ports use at most 15 of them, and the test
 passed against lowest-index-first service, with port 15 broadcast one cycle
 after its request became pending. At 64 ports the 63 lower ports ask for
-more than 56. Against lowest-index-first service, on RTL whose fault manager
-took the request lanes one cycle earlier, the request of port 63 was not
-broadcast within 80 slots. Ports 0 to 55 took a broadcast in every cycle of
-those slots and ports 56 to 62 none, and the row failed. Once the corruption
-stopped, every pair still read 8 credits after the drain. With round-robin
+more than 56. On a copy of the RTL whose two service pointers stay at 0,
+which gives lowest-index-first service, the request of port 63, pending from
+cycle 376, was not broadcast within 80 slots. Ports 0 to 55 took every
+broadcast of those slots, the wait assertion of the fault manager checker
+fired, and the row failed. Once the corruption stopped, every pair still
+read 8 credits after the drain. With round-robin
 service the row passes with seed 1: the request of port 63, pending from
 cycle 376, is broadcast in cycle 428, 52 cycles later against the bound of
 126, while the lower ports take the other 55 broadcasts of slots 47 to 53.
