@@ -71,10 +71,11 @@ pnr-unit-%:
 	  $(MAKE) --no-print-directory pnr-check-$* && [ $$equivalence = 0 ]
 
 # synthesis, with the stages that guide the equivalence check, and the
-# reference it is checked against
+# reference it is checked against. The earlier layout goes first, so that the
+# top never takes the abstract of a unit whose new run failed.
 pnr-synth-%:
 	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
-	rm -rf $(PNR_DIR)/$*/eq/in/stages
+	rm -rf $(PNR_DIR)/$*/eq/in/stages $(PNR_DIR)/$*/flow
 	TMPDIR=/tmp gatesyn --top $(PNR_TOP_$*) $(PNR_SOURCES_$*) $(PNR_SYNTH_LIBS) $(PNR_DONT_USE) \
 	  --sdc syn/akm_fabric.sdc --same-polarity --threads $(PNR_CORES) \
 	  --stages $(PNR_DIR)/$*/eq/in/stages -o $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v \
@@ -92,6 +93,7 @@ pnr-flow-%:
 	  finish generate_abstract >$(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 pnr-flow-top:
+	rm -rf $(PNR_DIR)/top/blocks
 	@mkdir -p $(PNR_DIR)/top/flow $(PNR_DIR)/top/blocks
 	python3 syn/block_views.py $(PNR_DIR)/top/eq/in/ref.v.boxes $(PNR_DIR)/top/blocks \
 	  $(foreach unit,$(PNR_UNITS),$(PNR_TOP_$(unit))=$(PNR_DIR)/$(unit)/flow/results/asap7/akm_$(unit)/base \
