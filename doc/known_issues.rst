@@ -45,26 +45,21 @@ Missed targets
      - The CM and IM, each laid out once for its four instances, routed with
        no unrouted net, no router DRC violation and positive setup and hold
        slack at WC and BC, and are proved equal to their RTL for every
-       index. The OM routed and met timing (+407.9 ps setup at WC, +13.4 ps
+       index. The OM routed and met timing (+359.9 ps setup at WC, +28.0 ps
        hold at BC). The top level routed with no unrouted net and no router
-       DRC violation, at -1,174.3 ps setup slack at WC and -224.9 ps hold
-       slack at BC.
-     - ``make pnr``, one run of each unit and two of the top level
+       DRC violation and is proved equal to its RTL, at -1,644.6 ps setup
+       slack at WC and -260.1 ps hold slack at BC.
+     - ``make pnr``, one run
      - The clock tree of the top reaches its registers and units 1.4 to
-       2.2 ns after the clock port, which the port delays do not allow for.
-       The worst setup path ends at ``s_axis_tready[6]``, driven by IM(1)
-       2,864 ps after the clock edge against 1,750 ps, and the hold repair
-       added about 222,000 buffers on the input paths and left 680
-       endpoints failing hold. The IM and OM laid out alone take the
-       default 8-link width of the notice interface, while the top has 4
-       links, so the top-level check refuses the routed netlist (exit
-       status 3). With the unconnected notice bits taken out of a copy, it
-       proved the top level equal. The OM check finds no reference register
-       to pair with the reset stage register that clears ``out_valid`` of
-       the egress ports asynchronously (exit status 2, also on the
-       synthesized netlist). The clock tree and global routing steps of the
-       top took 19.0 and 21.3 GB, and a first run was killed for lack of
-       memory. See the layout document.
+       2.2 ns after the clock port, with 850.9 ps of skew, which the port
+       delays and the links between units do not allow for. The worst setup
+       path runs from IM(0) to CM(3) over about 50 buffers of the top, and
+       the hold repair of the clock tree step added 99,903 buffers. The OM
+       check finds no reference register to pair with the reset stage
+       register that clears ``out_valid`` of the egress ports asynchronously
+       (exit status 2, also on the synthesized netlist). The clock tree and
+       global routing steps of the top took 18.9 and 21.1 GB. See the
+       layout document.
 
 Failing tests
 -------------
@@ -89,8 +84,9 @@ Not built or not run
 --------------------
 
 * ``make coverage`` is not part of ``make ci``, because a whole run takes
-  about seven processor hours. Its one whole run on this tree met the
-  target (99.9% of lines, 99.9% of branches, 118 of 118 bins). The row
+  about seven processor hours. Its one whole run, made before the fault
+  manager registered its resync request lanes and not repeated since, met
+  the target (99.9% of lines, 99.9% of branches, 118 of 118 bins). The row
   ``fault_masking_saturation``, which reaches the one reachable line that
   the run missed, was added after it and measured alone.
 * Nothing in ``make coverage`` detects a covergroup whose sample call

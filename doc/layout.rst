@@ -8,7 +8,7 @@ since they differ from CRRD only in the matcher of the input module and the
 open-grant logic of the central module, which ``make synth`` times at full
 size.
 
-The whole 16-port build synthesizes to 1,212,400 cells (``make pnr-gate``),
+The whole 16-port build synthesizes to 1,215,426 cells (``make pnr-gate``),
 far past 40,000 cells, so the layout runs unit by unit from one
 configuration and one constraint file:
 
@@ -173,20 +173,19 @@ only at the ports.
 Results
 -------
 
-The figures below are from one run of each unit and two runs of the top
-level, on the RTL in which the index of each unit is an input pin. The
-units were run side by side through ``make pnr-unit-cm``, ``make pnr-unit-om`` and
-``make pnr-unit-im``, each on three threads, while other jobs kept the
-machine's 8 cores loaded. The top level was then run with the final
-abstracts of all three units, as described below. The times are
-wall-clock times of layout and abstracts together, and the memory is the
-peak of the largest single process. Cell counts exclude filler, tap and
-decap cells, and the area counts the standard cells and macros placed.
+The figures below are from one run of ``make -j3 pnr`` on this tree, which
+took 47.2 minutes for the whole target on the machine's 8 cores. The units
+ran side by side, each on three threads, then the top level with their
+abstracts, then the gate-level test. The times are wall-clock times of
+layout and abstracts together, and the memory is the peak of the largest
+single process. Cell counts exclude filler, tap and decap cells, and the area
+counts the standard cells and macros placed. Excerpts of the run's output are
+kept in ``tools/runs/pnr.txt``.
 
-.. list-table:: Units, ``make pnr``
+.. list-table:: Units and top level, ``make pnr``
    :header-rows: 1
 
-   * - unit
+   * - design
      - cells
      - registers
      - macros
@@ -210,188 +209,84 @@ decap cells, and the area counts the standard cells and macros placed.
      - 0 of 10,103
      - 0
      - equal
-     - 0.9
+     - 0.4
      - 0.4
    * - OM
-     - 178,311
-     - 28,881
+     - 185,676
+     - 28,887
      - 32
-     - 50,283.5
-     - 346.5 x 346.5
-     - 407.9 / 1,137.0
-     - 34.7 / 13.4
-     - 0 of 184,250
+     - 51,101.2
+     - 346.6 x 346.6
+     - 359.9 / 1,050.5
+     - 50.4 / 28.0
+     - 0 of 191,615
      - 0
      - no answer (exit status 2)
-     - 6.7
+     - 4.9
      - 3.6
    * - IM
-     - 237,827
+     - 237,159
      - 29,307
      - 33
-     - 79,435.5
-     - 477.9 x 477.9
-     - 214.2 / 1,003.7
-     - 37.8 / 24.6
-     - 0 of 244,281
+     - 79,677.3
+     - 477.1 x 477.1
+     - 80.2 / 822.8
+     - 23.3 / 11.1
+     - 0 of 243,613
      - 0
      - equal
-     - 7.6
-     - 3.8
+     - 9.5
+     - 4.2
+   * - top level
+     - 448,162
+     - 7,679
+     - 12
+     - 1,452,579
+     - 2,174.2 x 2,174.2
+     - -1,644.6 / -262.9
+     - -145.2 / -260.1
+     - 0 of 467,952
+     - 0
+     - equal
+     - 33.2
+     - 21.1
 
-The IM routed for the first time. Its detailed router went from 18,421
-violations after the first pass to 511 after the fifth and to none at the
-end. The pin placement put the 1,444 fabric pins of the IM and the 1,232 of
-the OM on the side facing the middle.
+``syn/check_layout.py`` passes the CM and the IM. It fails the OM on the
+equivalence outcome alone, and the top level on the setup and hold slack at
+both corners. The unit abstracts used by the top level are those of this
+run, and ``syn/block_views.py`` accepted each of the three unit boxes.
 
-The equivalence checks of the CM and the IM ended with exit status 0, in 4
-and 56 seconds on three threads. Each check starts from 8 cycles of reset
-and treats the registers as free, since synthesis merges and removes some.
-The index is an input of the unit in both designs, so each proof holds for
-every index. The references of the three units and of the top level hold no
-unknown value.
+The equivalence checks of the CM, the IM and the top level ended with exit
+status 0. Each check starts from 8 cycles of reset and treats the registers
+as free, since synthesis merges and removes some. The index is an input of
+each unit, so each unit proof holds for every index. The top-level check
+compares the 12 unit instances at their pins. The IM and the OM are laid out
+with the 4 notice links of the 16-port top (``AKM_NOTICE_LINKS``), so their
+abstracts and the unit boxes of the top have the same notice ports. The
+references of the three units and of the top level hold no unknown value.
 
-The equivalence check of the OM ended after 95 seconds with exit status 2,
-no answer. Its rule against new pulses on clears found no register of the
-reference to pair with the register ``u_reset_stage.rst``, which clears the
-four egress valid registers (``out_valid`` of ``akm_egress_port``)
-asynchronously. The check lists that register as reset to 0 in the netlist,
-where the reference resets it to 1, and the kit's flip-flop that holds it has
-only an inverted output. The same job on the synthesized OM netlist gives
-the same answer, so it comes from the asynchronous clear and not from the
-layout. A copy of the job without that rule, run by hand, proved the routed
-OM equal in 56 seconds, which is not a pass because glitches on clears then
-go unchecked. ``syn/check_layout.py`` passed the CM and the IM and failed
-the OM on the equivalence outcome alone.
+The equivalence check of the OM ended with exit status 2, no answer. Its
+rule against new pulses on clears finds no register of the reference to
+pair with the register ``u_reset_stage.rst``, which clears the four egress
+valid registers (``out_valid`` of ``akm_egress_port``) asynchronously. The
+check lists that register as reset to 0 in the netlist, where the reference
+resets it to 1, and the kit's flip-flop that holds it has only an inverted
+output. The answer comes from the asynchronous clear and not from the
+layout, since the same job on the synthesized OM netlist gives it too.
 
-The top level ran twice through ``make pnr-unit-top``, on the same netlist
-and with the same settings. The first run was killed by the operating
-system in the timing repair of its clock tree step, when the machine ran out
-of memory while other jobs, one of them a check of the OM, shared it. The
-second run was started when 18 GB of memory were free, and it reached the end
-of the flow.
-
-.. list-table:: Top level, ``make pnr``
-   :header-rows: 1
-
-   * - step
-     - first run
-     - second run
-   * - synthesis
-     - 31,023 cells and 7,599 registers, with the 12 unit instances as
-       three boxes, one per unit
-     - the same netlist
-   * - unit abstracts used
-     - CM, OM and IM final
-     - the same
-   * - placement, WC with estimated wires
-     - worst setup slack -2,096.3 ps after resizing and -1,542.3 ps after
-       detailed placement (total -1,795.9 ns)
-     - the same
-   * - clock tree step
-     - the tree was built (7,611 sinks, 804 clock buffers, 48 levels, skew
-       816.0 ps, latency 1,356.8 to 2,172.7 ps), and the timing repair was
-       killed after 55 seconds at 15.8 GB
-     - the same tree. The repair ended at -1,426.0 ps of setup slack at WC
-       (8,510 failing endpoints) with 4,129 endpoints failing hold, after
-       its hold repair had reached its limit of 101,037 buffers. 1.9
-       minutes, 19.0 GB
-   * - global routing
-     - not reached
-     - 8 edges left with more wires than free tracks. The hold repair
-       added 121,546 buffers, and left -1,537.8 ps of setup slack at WC and
-       -329.3 ps of hold slack at BC (9,131 and 3,055 failing endpoints).
-       6.9 minutes, 21.3 GB
-   * - detailed routing
-     - not reached
-     - no violation left after 7 iterations (46,153 after the first). 17.8
-       minutes, 11.7 GB
-   * - final figures
-     - not reached
-     - 455,805 cells, 7,611 registers, 12 macros, area 1,457,499.8 um2, die
-       2,176.2 x 2,176.2 um, 0 of 475,585 nets unrouted. Setup slack
-       -1,174.3 ps at WC and -0.3 ps at BC, hold slack -74.4 ps at WC and
-       -224.9 ps at BC (11,010 endpoints failing setup and 680 failing
-       hold)
-   * - equivalence
-     - not reached
-     - the routed netlist was refused (exit status 3), see below
-   * - report check
-     - not reached
-     - failed on the slack at both corners and on the equivalence outcome
-   * - time
-     - 3.4 minutes for the whole target, to the stop
-     - 35.5 minutes for the whole target, with a peak of 21.3 GB in global
-       routing
-
-The worst path after detailed placement runs from the link output
-``link_out[3].data[106]`` of CM(0) to the link input ``link[0].data[106]``
-of OM(3), through 46 buffers and 3,243 ps of wire and buffering. The 400
-worst endpoints after detailed placement are listed below. No ingress or
-egress port is among them.
-
-.. list-table:: Top level, 400 worst setup endpoints at WC after placement
-   :header-rows: 1
-
-   * - endpoints
-     - count
-     - worst slack (ps)
-   * - OM link inputs from the CMs (``link``)
-     - 269
-     - -1,542
-   * - IM credit inputs (``credits``)
-     - 41
-     - -1,439
-   * - register inputs of the fault manager
-     - 39
-     - -1,411
-   * - IM register bus inputs (``regs``)
-     - 22
-     - -1,326
-   * - OM notice inputs (``notices``)
-     - 14
-     - -1,199
-   * - schedule inputs (``sched``) of the CMs and IMs
-     - 7
-     - -1,334
-   * - fault control inputs (``control``) of the IMs and OMs
-     - 7
-     - -1,529
-   * - CM link inputs (``link_in``)
-     - 1
-     - -1,091
-
-The worst setup path of the routed top level runs from the clock pin of
-IM(1) to the output ``s_axis_tready[6]``. The clock reaches the IM 1,457.6 ps
-after the clock port, and the IM drives the output 1,406.1 ps after its own
-clock pin, against the 1,750 ps that the output delay leaves. The worst hold
-path runs from the input ``paddr[9]`` to the register ``u_csr.state[1]`` at
-BC. The port delays of the constraints count from the clock at the port,
-while the clock tree of the top reaches its registers and units 1.4 to
-2.2 ns later. Every output of the top therefore loses that latency in setup
-and every input gains it as a hold requirement, which the hold repair met
-with buffers. Those buffers are most of the 455,805 cells.
-
-The equivalence check refused the routed top level because its unit
-abstracts and the unit boxes of the top differ in the width of the notice
-ports. Laid out alone, the IM and the OM take the default width of the
-notice interface, which has 8 links (``valid`` of 8 bits and ``port`` of 24
-bits for each notice port). In the top the interface has the 4 links of the
-16-port build. The router left the upper notice outputs of each IM and the
-upper notice inputs of each OM unconnected. In the routed units the IM ties
-those outputs low and the OM reads none of those inputs, but the equivalence
-checks of the IM and the OM compare each unit with its RTL at the default
-width only. The CM has no such port. The same job, run by hand on a copy of
-the routed top level from which the unconnected notice bits were taken out,
-proved it equal to its RTL in 17 seconds, with the 12 unit instances
-compared at their pins.
-
-Two earlier attempts, on RTL that took the index as a parameter, laid out
-index 0 of each unit only and used its abstract for the other indices. In
-them the CM and OM passed, the IM stopped in detailed routing (900 and 930
-violations), and the top level stopped in the timing repair of its clock
-tree, after -2,884.4 and -1,483.5 ps of setup slack at WC after detailed
-placement.
+In the top level the clock tree has 7,679 sinks, 46 levels, a latency of
+1,372.6 to 2,223.5 ps and a skew of 850.9 ps. The timing repair of the clock
+tree step added 99,903 hold buffers, which are most of the cells of the top
+level. The worst setup path at WC runs from IM(0), whose clock pin the clock
+reaches at 1,406.8 ps, through its output ``link[3].data[146]`` at
+2,175.1 ps and about 50 buffers of the top to the input
+``link_in[0].data[146]`` of CM(3) at 5,726.0 ps, against 4,081.4 ps
+required. The worst hold path at BC runs from the input
+``s_axis_tdata[770]`` into IM(0). The port delays of the constraints count
+from the clock at the port, while the clock tree of the top reaches its
+registers and units 1.4 to 2.2 ns later, so every input gains that latency
+as a hold requirement, and the skew between units costs the links between
+them setup time.
 
 .. list-table:: Gate-level test, ``make pnr-gate``
    :header-rows: 1
@@ -401,24 +296,15 @@ placement.
      - cells delivered
      - cycles with an unknown control output
      - result
-   * - 1,212,400 cells, 244,857 registers
+   * - 1,215,426 cells, 244,925 registers
      - 9,811
      - 9,480 of 9,480
      - 0
      - passed
 
-Synthesis of the gate-level netlist took 0.8 minutes and 2.9 GB, and its
-simulation 0.5 minutes and 2.1 GB.
-
 Not run
 -------
 
-* The equivalence check of the top level has not compared its routed
-  netlist, which it refused for the width of the notice ports.
 * The equivalence check of the OM gave no answer, so the OM layout is not
   proved equal to its RTL.
 * The CMSD and CRRD-OG builds are not laid out.
-* The full-size IM buffer (2,048 cells, 1,024-row banks) is not laid out.
-* The RTL testbench of ``top_uniform_crrd`` does not run on the netlist. Its
-  schedule check against the transaction model and its bound checkers need
-  internal signals that synthesis removes.
