@@ -1,0 +1,65 @@
+# clock roots of the top level, sourced before its clock tree is built
+#
+# The units are laid out with their port delays counted from the clock at
+# their own clock pin, so every nanosecond that the top's tree takes to reach
+# a unit is lost from the ports of that unit. One tree over the whole die,
+# balanced from its middle, reaches every sink 1.3 ns or more after the clock
+# port, which is at the middle of the left edge. The IMs stand along that
+# edge, take the ingress ports straight from it and drive s_axis_tready late
+# in the cycle, so they get a tree of their own from the port, which reaches
+# them in about a fifth of the period. The OMs at the far edge get a tree of
+# their own too, so that neither tree waits for the other, and all other
+# clock pins (the CMs and the top's own registers) share a third. The clock
+# port drives only the three roots, which stand beside it.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set port [$block findBTerm clk]
+set port_net [$port getNet]
+set root_master [[ord::get_db] findMaster BUFx24_ASAP7_75t_R]
+if {$root_master eq "NULL"} {
+  error "top_clock.tcl: no root buffer cell"
+}
+
+# unit instances whose name matches a pattern go behind the root of their
+# group; all other clock pins go behind the root of the group core
+set groups {im {^g_im\\?\[} om {^g_om\\?\[}}
+set group_sinks [dict create]
+foreach {group pattern} $groups {
+  dict set group_sinks $group {}
+}
+dict set group_sinks core {}
+foreach iterm [$port_net getITerms] {
+  set inst [$iterm getInst]
+  set group core
+  if {[[$inst getMaster] isBlock]} {
+    foreach {name pattern} $groups {
+      if {[regexp $pattern [$inst getName]]} {
+        set group $name
+        break
+      }
+    }
+  }
+  dict lappend group_sinks $group $iterm
+}
+
+set port_box [[lindex [$port getBPins] 0] getBBox]
+set x [expr {max([$port_box xMin], [[$block getCoreArea] xMin]) + 2 * $dbu}]
+set y [$port_box yMin]
+dict for {group sinks} $group_sinks {
+  if {[llength $sinks] == 0} {
+    error "top_clock.tcl: no clock pins in group $group"
+  }
+  set root [odb::dbInst_create $block $root_master clk_root_$group]
+  set net [odb::dbNet_create $block clk_$group]
+  $net setSigType CLOCK
+  foreach iterm $sinks {
+    $iterm disconnect
+    $iterm connect $net
+  }
+  [$root findITerm A] connect $port_net
+  [$root findITerm Y] connect $net
+  $root setLocation $x $y
+  $root setPlacementStatus PLACED
+  puts "top_clock.tcl: [llength $sinks] clock pins behind clk_root_$group"
+  incr y $dbu
+}
