@@ -41,6 +41,16 @@ PNR_SOURCES_om  := -F rtl/akm_fabric.f $(addprefix -G ,$(PNR_PARAMS_om)) $(PNR_N
 PNR_SOURCES_top := -F rtl/builds/akm_$(PNR_BUILD).f -G N=4 -G M=4 -G K=4 -G ImCapacity=$(PNR_IM_CAPACITY) \
                    $(addprefix --blackbox ,$(PNR_BOXES)) --boxes-by-parameters
 
+# The top's clock port drives one root for each group of clock pins
+# (syn/top_clock.tcl). A tree is built behind each root on its own, balanced
+# at the clock pins of the units and without skew on purpose, and no tree
+# waits for another. The setup repair of its global routing step may give
+# long late nets wider wires (pnr_wide_nets.tcl), since the credit buses run
+# from the OMs across the die to the IMs, which take the clock about 0.9 ns
+# before the OMs.
+PNR_CTS_ARGS_top := -clk_nets {clk_im clk_om clk_core} -no_tree_balance -max_skew 100 -no_insertion_delay
+PNR_GRT_HOOK_top := $(abspath tools/pnr_wide_nets.tcl)
+
 PNR_SYNTH_LIBS  := $(addprefix --lib ,$(SYNTH_LIBS))
 PNR_COMMA       := ,
 PNR_SPACE       := $(subst x,,x x)
@@ -98,7 +108,7 @@ pnr-flow-top:
 	python3 syn/block_views.py $(PNR_DIR)/top/eq/in/ref.v.boxes $(PNR_DIR)/top/blocks \
 	  $(foreach unit,$(PNR_UNITS),$(PNR_TOP_$(unit))=$(PNR_DIR)/$(unit)/flow/results/asap7/akm_$(unit)/base \
 	    $(addprefix $(PNR_TOP_$(unit)):,$(PNR_PARAMS_$(unit))))
-	$(PNR_FLOW) LAYOUT_UNIT=top WORK_HOME=$(PNR_DIR)/top/flow \
+	CTS_ARGS='$(PNR_CTS_ARGS_top)' PRE_GLOBAL_ROUTE_TCL=$(PNR_GRT_HOOK_top) $(PNR_FLOW) LAYOUT_UNIT=top WORK_HOME=$(PNR_DIR)/top/flow \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/top/synth/akm_fabric.v \
 	  LAYOUT_BLOCK_LEFS="$$(cat $(PNR_DIR)/top/blocks/lefs)" \
 	  LAYOUT_BLOCK_WC_LIBS="$$(cat $(PNR_DIR)/top/blocks/wc_libs)" \
