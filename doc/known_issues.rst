@@ -47,19 +47,20 @@ Missed targets
        slack at WC and BC, and are proved equal to their RTL for every
        index. The OM routed and met timing (+359.9 ps setup at WC, +28.0 ps
        hold at BC). The top level routed with no unrouted net and no router
-       DRC violation and is proved equal to its RTL, at -1,644.6 ps setup
-       slack at WC and -260.1 ps hold slack at BC.
-     - ``make pnr``, one run
-     - The clock tree of the top reaches its registers and units 1.4 to
-       2.2 ns after the clock port, with 850.9 ps of skew, which the port
-       delays and the links between units do not allow for. The worst setup
-       path runs from IM(0) to CM(3) over about 50 buffers of the top, and
-       the hold repair of the clock tree step added 99,903 buffers. The OM
-       check finds no reference register to pair with the reset stage
-       register that clears ``out_valid`` of the egress ports asynchronously
-       (exit status 2, also on the synthesized netlist). The clock tree and
-       global routing steps of the top took 18.9 and 21.1 GB. See the
-       layout document.
+       DRC violation, is proved equal to its RTL and meets hold at WC and
+       BC and setup at BC, at -1,098.7 ps setup slack at WC.
+     - ``make pnr-unit-top PNR_CORES=8`` and the unit steps of ``make pnr``,
+       one run each
+     - The units count their port delays from the clock at their own clock
+       pin, and the clock port at the middle of the left edge of the 2.2 mm
+       die reaches the IMs 0.5 ns and the OMs 1.4 ns after it, through a
+       tree for each group of units. The worst setup path is a link from
+       IM(3) to CM(0), which crosses about 2 mm of the die through 34
+       repeaters. The OM check finds no reference register to pair with the
+       reset stage register that clears ``out_valid`` of the egress ports
+       asynchronously (exit status 2, also on the synthesized netlist). The
+       clock tree and global routing steps of the top took 18.7 and 21.2 GB.
+       See the layout document.
 
 Failing tests
 -------------

@@ -91,6 +91,9 @@ Flow
    * - Fixed places of the units in the top level, and the ingress and
        egress pins of each module on the die edge beside it.
      - ``syn/top_units.tcl``, ``syn/top_macros.tcl``, ``syn/top_pins.tcl``
+   * - Clock roots of the top level, one for the IMs, one for the OMs and
+       one for all other clock pins, put in before its clock tree is built.
+     - ``syn/top_clock.tcl``
    * - Power grid of the top level.
      - ``syn/pdn_top.tcl``
    * - Gate-level test of the whole synthesized 16-port netlist.
@@ -125,10 +128,24 @@ a 4 um halo round each RAM macro, against 40%, 0.55 and 2 um for the OM.
 The IM routes among its 33 macros in the middle of the unit, and at the
 settings of the OM its detailed router left violations there.
 
+The clock port of the top level stands at the middle of the left edge. The
+units count their port delays from the clock at their own clock pin, so the
+time that the top's clock tree takes to reach a unit is lost from that
+unit's ports: each ingress input needs it as hold padding, and
+``s_axis_tready`` and the egress outputs lose it from their setup time. One
+tree over the whole die, balanced from its middle, reaches its sinks 1.3 ns
+or more after the port. The clock port therefore drives three root buffers
+beside it: one for the four IMs, which stand along the same edge, one for
+the four OMs at the far edge, and one for the other clock pins (the CMs and
+the top's own registers). A tree is built behind each root on its own,
+balanced at the clock pins of the units, and no tree waits for another.
+
 The credit buses from the OMs to the IMs and the dispatch notices from the
 IMs to the OMs cross the die. Each of them enters a register at the input
 of its unit, before any logic, so that the wire has nearly the whole
-cycle.
+cycle. The credit buses also lose the 0.9 ns by which the IMs take the
+clock before the OMs, so the setup repair of the top's global routing step
+may give long late nets wider wires.
 
 The units route on M2 to M6 and bring their power grid out as M6 pins. The
 top level routes on M2 to M7 and straps M7 across the units, so that its
@@ -173,14 +190,16 @@ only at the ports.
 Results
 -------
 
-The figures below are from one run of ``make -j3 pnr`` on this tree, which
-took 47.2 minutes for the whole target on the machine's 8 cores. The units
-ran side by side, each on three threads, then the top level with their
-abstracts, then the gate-level test. The times are wall-clock times of
-layout and abstracts together, and the memory is the peak of the largest
-single process. Cell counts exclude filler, tap and decap cells, and the area
-counts the standard cells and macros placed. Excerpts of the run's output are
-kept in ``tools/runs/pnr.txt``.
+The figures below are from three make calls on this tree, which together
+run the steps of ``make pnr``: ``make -k -j3 pnr-unit-cm pnr-unit-im
+pnr-unit-om`` (the units side by side, each on three threads, about 12
+minutes), ``make pnr-unit-top PNR_CORES=8`` (the top level with their
+abstracts, on eight threads in place of the three of ``make pnr``, 36.9
+minutes) and ``make pnr-gate``. The times in the table are wall-clock times of the layout and abstracts of each
+design, and the memory is the peak of the largest single process. Cell
+counts exclude filler, tap and decap cells, and the area counts the standard
+cells and macros placed. Excerpts of the runs' output are kept in
+``tools/runs/pnr.txt``.
 
 .. list-table:: Units and top level, ``make pnr``
    :header-rows: 1
@@ -238,22 +257,22 @@ kept in ``tools/runs/pnr.txt``.
      - 9.5
      - 4.2
    * - top level
-     - 448,162
+     - 342,641
      - 7,679
      - 12
-     - 1,452,579
+     - 1,442,853
      - 2,174.2 x 2,174.2
-     - -1,644.6 / -262.9
-     - -145.2 / -260.1
-     - 0 of 467,952
+     - -1,098.7 / +224.5
+     - +71.7 / +32.3
+     - 0 of 362,432
      - 0
      - equal
-     - 33.2
-     - 21.1
+     - 35.1
+     - 21.2
 
 ``syn/check_layout.py`` passes the CM and the IM. It fails the OM on the
-equivalence outcome alone, and the top level on the setup and hold slack at
-both corners. The unit abstracts used by the top level are those of this
+equivalence outcome alone, and the top level on the setup slack at WC
+alone. The unit abstracts used by the top level are those of this
 run, and ``syn/block_views.py`` accepted each of the three unit boxes.
 
 The equivalence checks of the CM, the IM and the top level ended with exit
@@ -274,19 +293,24 @@ resets it to 1, and the kit's flip-flop that holds it has only an inverted
 output. The answer comes from the asynchronous clear and not from the
 layout, since the same job on the synthesized OM netlist gives it too.
 
-In the top level the clock tree has 7,679 sinks, 46 levels, a latency of
-1,372.6 to 2,223.5 ps and a skew of 850.9 ps. The timing repair of the clock
-tree step added 99,903 hold buffers, which are most of the cells of the top
-level. The worst setup path at WC runs from IM(0), whose clock pin the clock
-reaches at 1,406.8 ps, through its output ``link[3].data[146]`` at
-2,175.1 ps and about 50 buffers of the top to the input
-``link_in[0].data[146]`` of CM(3) at 5,726.0 ps, against 4,081.4 ps
-required. The worst hold path at BC runs from the input
-``s_axis_tdata[770]`` into IM(0). The port delays of the constraints count
-from the clock at the port, while the clock tree of the top reaches its
-registers and units 1.4 to 2.2 ns later, so every input gains that latency
-as a hold requirement, and the skew between units costs the links between
-them setup time.
+In the top level the tree step reported a latency of 526.2 to 526.3 ps for
+the tree of the IMs, 1,418.2 to 1,418.4 ps for that of the OMs and 1,144.1
+to 1,181.2 ps for that of the other 7,671 clock pins. After
+routing, the timer puts the clock pin of OM(1) 701.4 ps after that of IM(3).
+The hold repair added 76,963 buffers in the clock tree step and 37,358 in
+the global routing step, 114,321 in all, which are 33% of the 342,641 cells
+of the top level. Each of the two repairs ended with no hold violation
+left. The setup repair of both steps left violations and took fewer steps,
+as it judged the target out of reach.
+
+The worst setup path at WC runs from IM(3), whose clock pin the clock
+reaches at 477.6 ps, through its output ``link[0].data[112]`` at 1,291.8 ps
+and 34 repeaters of the top to the input ``link_in[3].data[112]`` of CM(0)
+at 4,549.3 ps, against 3,450.6 ps required, as the clock reaches CM(0) at
+941.0 ps. IM(3) stands at the top of the left column and CM(0) at the
+bottom of the middle one, so this link crosses about 2 mm of the die. The
+worst hold path at BC, with 32.3 ps to spare, runs from a register of the
+CSR block into CM(2).
 
 .. list-table:: Gate-level test, ``make pnr-gate``
    :header-rows: 1
@@ -308,3 +332,5 @@ Not run
 * The equivalence check of the OM gave no answer, so the OM layout is not
   proved equal to its RTL.
 * The CMSD and CRRD-OG builds are not laid out.
+* ``make pnr`` did not run as one target on this tree: its unit, top-level
+  and gate-level steps ran as the three make calls above.
