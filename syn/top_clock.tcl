@@ -11,6 +11,8 @@
 # their own too, so that neither tree waits for the other, and all other
 # clock pins (the CMs and the top's own registers) share a third. The clock
 # port drives only the three roots, which stand beside it.
+source [file join [file dirname [info script]] top_units.tcl]
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set port [$block findBTerm clk]
@@ -20,23 +22,16 @@ if {$root_master eq "NULL"} {
   error "top_clock.tcl: no root buffer cell"
 }
 
-# unit instances whose name matches a pattern go behind the root of their
-# group; all other clock pins go behind the root of the group core
-set groups {im {^g_im\\?\[} om {^g_om\\?\[}}
-set group_sinks [dict create]
-foreach {group pattern} $groups {
-  dict set group_sinks $group {}
-}
-dict set group_sinks core {}
+# the clock pins of the IMs and of the OMs each go behind a root of their
+# own, and all other clock pins behind the root of the group core
+set group_sinks [dict create im {} om {} core {}]
 foreach iterm [$port_net getITerms] {
   set inst [$iterm getInst]
   set group core
   if {[[$inst getMaster] isBlock]} {
-    foreach {name pattern} $groups {
-      if {[regexp $pattern [$inst getName]]} {
-        set group $name
-        break
-      }
+    set kind [lindex [unit_kind_index [$inst getName]] 0]
+    if {$kind in {im om}} {
+      set group $kind
     }
   }
   dict lappend group_sinks $group $iterm
